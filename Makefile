@@ -1,0 +1,38 @@
+# zugzwang-dma: lint, test, elab, formal and layout targets.
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+# Yosys's abc hangs with a long TMPDIR.
+export TMPDIR := /tmp
+
+VERILATOR ?= verilator
+# Test builds: assertions on, random initial state, no host-specific code generation.
+VL_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-initial unique --x-assign unique \
+  -Wno-fatal -Irtl -CFLAGS "-O1 -std=c++17"
+
+.PHONY: all lint test elab formal pnr clean test-bins
+all: lint test elab
+
+# Each area adds its build rules, its binaries to TEST_BINS and its formal targets to FORMAL_TARGETS.
+TEST_BINS :=
+FORMAL_TARGETS :=
+include lint/rules.mk
+include tb/arb/rules.mk
+include tb/hang/rules.mk
+include tb/top/rules.mk
+include formal/arb/rules.mk
+include formal/eqy/rules.mk
+include formal/repro/rules.mk
+include formal/hang_mon/rules.mk
+include flow/rules.mk
+
+test-bins: $(TEST_BINS)
+
+test:
+	$(MAKE) -j$(JOBS) test-bins
+	tb/run-tests $(BUILD)/test tests/cases/*.list
+
+formal: $(FORMAL_TARGETS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,17 @@
+zugzwang-dma specification
+==========================
+
+zugzwang-dma is a DMA subsystem for the I/O controller chips of PLC racks: three Verilog-2005 cores
+and the subsystem top that joins them. It runs at 50 MHz on sky130hd, with one clock ``clk`` and one
+synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
+
+.. toctree::
+   :maxdepth: 2
+
+   interfaces
+   handshake
+   channel
+   hang_monitor
+   latency
+   verification
+   known_issues

@@ -1,0 +1,139 @@
+Verification plan
+=================
+
+Who writes what
+---------------
+
+The RTL, the bound checkers with the formal benches, and the C++ tests with their reference models
+are written by different engineers, each from this specification. Expected values come from the
+reference models, never from the design.
+
+Make targets
+------------
+
+================== ======================================================================
+target             what it runs
+================== ======================================================================
+``make lint``      Verilator ``--lint-only -Wall`` and slang on each core and on zdma_top
+                   at the parameter corners; ``verible-verilog-format --verify`` on every
+                   RTL and checker file. Waivers in ``lint/waivers.vlt``, each with its reason
+``make test``      every C++ unit and top-level test (list in ``tests/cases/*.list``);
+                   prints ``N passed, N failed``; fails on a failure not in
+                   ``tests/known-failures.txt``
+``make elab``      Yosys ``read_slang`` of the whole design at the parameter corners; fails on
+                   a latch, a combinational loop, an undriven or a multiply driven net
+``make formal-arb`` ``!stuck`` with abc pdr and with k-induction at NREQ {1,4,16} x GATE_DIV
+                   {1,2,8}; cover(stuck) in its own run; covers of every state and branch and of
+                   ordinary activity
+``make formal-eqy`` eqy: the pair at NREQ 1, GATE_DIV 2 against the documents' fixed module
+``make formal-repro`` the documents' table reproduced on their own module
+``make formal-hang`` the hang monitor's bench
+``make pnr``       the stock OpenROAD flow on each block (outside the per-landing CI)
+================== ======================================================================
+
+Bound checkers
+--------------
+
+One per core in ``sva/``, bound to the RTL module. Each property is written so that Verilator
+(concurrent SVA) and Yosys (a clocked ``assert property`` of one expression, or an immediate
+assertion, with history in helper registers) both read it. Assumptions live in the formal benches,
+never in a checker.
+
+zdma_arb with its requesters (``sva/zdma_arb_chk.sv``, ``sva/zdma_req_hs_chk.sv``):
+
+==== =========================================================================================
+id   property
+==== =========================================================================================
+A1   ``!stuck``: no requester in WAIT with its pending bit and ``taken`` both clear
+A2   at most one ``own`` bit; at most one ``gnt`` bit
+A3   ``gnt`` only with ``step_en``, in GRANT, to ``winner``, with nobody owning
+A4   pending rules: cancel clears, else request sets, else grant clears, else hold
+A5   round robin: at the sample, ``winner`` is the first pending at or after ``pointer``
+A6   gated side unchanged while ``step_en`` is low; ``step_en`` follows the phase rule
+A7   request-to-grant within L_RG (given tenures of at most T cycles and ``cg_en`` high)
+A8   invariants I2 to I5 of :doc:`handshake`
+==== =========================================================================================
+
+zdma_chan (``sva/zdma_chan_chk.sv``): address phase held while HREADY is low; NONSEQ then SEQ;
+address increments by WB; beats per HBURST; no burst crosses 1 KB; no traffic without ownership;
+IDLE in the second ERROR cycle; every accepted start ends in exactly one ending; no traffic on a
+validation ending; L_AI under a zero-wait slave.
+
+zdma_top (``sva/zdma_top_chk.sv``): at most one owner; the mux routes the owner; ``hang`` low.
+
+zdma_hang_mon (``sva/zdma_hang_mon_chk.sv``): ``hang`` rises exactly HANG_CYC cycles after the
+condition starts, never earlier, never without it; ``frozen_state`` holds while ``hang`` is high;
+clear and reset behave as in :doc:`hang_monitor`.
+
+Formal assumptions
+------------------
+
+The list is short, each entry names the rule it models:
+
+==== ========================================================== ===============================
+id   assumption                                                 rule
+==== ========================================================== ===============================
+F1   ``rst_n`` low in step 0, high afterwards                   reset in step 0
+F2   (latency runs only) an owner's tenure ends within T cycles the channel's tenure at a
+                                                                zero-wait slave, proven on the
+                                                                channel's bench
+F3   (chan and top benches) HRESP ERROR lasts two cycles,        AHB-Lite slave response rules
+     HREADY low then high; OKAY otherwise with any HREADY
+==== ========================================================== ===============================
+
+Cover points
+------------
+
+The four corners of the requirements, each a cover in a bench and a directed test:
+
+- an abort in the cycle the enable is low (``step_en`` low, requester in WAIT, ``cancel``);
+- an abort on the last beat of INCR16;
+- ERROR on the first beat;
+- all 16 requesters raising at once at GATE_DIV 8.
+
+Also: every state and transition of the requester and the arbiter, an abort taken in each divider
+phase, grant given, burst done, all requesters pending at once, each burst type, done, error,
+start ignored, hang raised, cleared while the condition holds, re-armed.
+
+Test list
+---------
+
+Unit tests of the arbiter (``tb/arb``), against a cycle-level C++ reference model checked every
+cycle: random traffic on fixed seeds at NREQ {1, 4, 16} x GATE_DIV {1, 2, 8} with reset in
+operation and random initial state; all 16 requesters at once at GATE_DIV 8 (order and latency of
+each); an abort in an enable-low cycle; an abort in the sample cycle (dropped grant); an abort after
+the sample; ``cg_en`` toggling mid-traffic; request-to-grant latency against L_RG.
+
+Unit tests of the hang monitor (``tb/hang``), against a C++ model: condition runs shorter than,
+exactly and longer than HANG_CYC; interrupted runs; clear while the condition holds; reset in
+operation; random initial state; random inputs.
+
+Top-level tests (``tb/top``), with the AHB slave memory model (sparse memory, random wait states,
+ERROR on chosen addresses, master-side protocol checks) and the reference model of the copy and of
+the grant order, at the defaults, NREQ 16 GATE_DIV 8, HDATA_W 64 and NREQ 1: one copy; all channels
+at once; every burst type; 1 KB splits on the source and on the destination; zero count;
+misaligned; range; start while busy; ERROR on the first, a middle and the last beat of reads and of
+writes; an abort in every phase, among them an enable-low cycle and the last beat of INCR16; all 16
+requesters at once at GATE_DIV 8; reset in operation; random traffic on fixed seeds from random
+initial state; latency at the defaults against L_RG and L_AI; bus utilisation of one and of all
+channels at GATE_DIV 1 and 2. Every top-level test checks that ``hang`` stays low, and a cycle
+watchdog fails a test that stops making progress.
+
+Planted test bugs
+-----------------
+
+These are deliberate test bugs, applied to copies built for one test only; none is a switch in the
+product.
+
+================== ============================================== ==================================
+copy               change                                         test that must see it
+================== ============================================== ==================================
+``tb/planted/``    zdma_req_hs without the abort exit of WAIT     top_planted_hang: ``hang`` rises
+``zdma_req_hs``    (the documents' unfixed module)                HANG_CYC cycles after the
+                                                                  condition began
+================== ============================================== ==================================
+
+Results
+-------
+
+Each target records its results here, beside the target that produced them, when it is run.

@@ -1,0 +1,1 @@
+# formal/arb build rules.

@@ -1,0 +1,1 @@
+# formal/eqy build rules.

@@ -1,0 +1,1 @@
+# formal/hang_mon build rules.

@@ -1,0 +1,1 @@
+# formal/repro build rules.

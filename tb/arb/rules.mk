@@ -1,0 +1,1 @@
+# tb/arb build rules.

@@ -1,0 +1,1 @@
+# tb/hang build rules.

@@ -1,0 +1,1 @@
+# tb/top build rules.
