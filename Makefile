@@ -24,6 +24,8 @@ include formal/arb/rules.mk
 include formal/eqy/rules.mk
 include formal/repro/rules.mk
 include formal/hang_mon/rules.mk
+include formal/chan/rules.mk
+include formal/top/rules.mk
 include flow/rules.mk
 
 test-bins: $(TEST_BINS)

@@ -1,0 +1,1 @@
+# formal/chan build rules.

@@ -1,0 +1,1 @@
+# formal/top build rules.
