@@ -14,4 +14,5 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    hang_monitor
    latency
    verification
+   results_formal_eqy
    known_issues
