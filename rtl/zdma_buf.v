@@ -1,0 +1,35 @@
+// zdma_buf: the burst buffer, DEPTH words of WIDTH bits, behind a RAM wrapper: one write port
+// and one read port with a registered read (one cycle latency, data held while rd_en is low).
+// Release 1 keeps flops behind the wrapper; a synchronous SRAM macro can replace them.
+module zdma_buf #(
+    parameter DEPTH  = 16,
+    parameter WIDTH  = 32,
+    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  wire              clk,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_data,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output reg  [ WIDTH-1:0] rd_data
+);
+
+  generate
+    if (DEPTH < 1) begin : g_bad_depth
+      zdma_buf_illegal_DEPTH u_bad ();
+    end
+  endgenerate
+
+  // Contents and read data are datapath: not reset.
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  always @(posedge clk) begin
+    if (wr_en) mem[wr_addr] <= wr_data;
+  end
+
+  always @(posedge clk) begin
+    if (rd_en) rd_data <= mem[rd_addr];
+  end
+
+endmodule
