@@ -15,4 +15,5 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    latency
    verification
    results_formal_eqy
+   results_formal_hang
    known_issues
