@@ -82,7 +82,8 @@ GRANT  no requester owns the bus (``own`` = 0) IDLE   ``gnt[winner]`` pulses in 
 GRANT  some requester owns                     GRANT  (the grant waits for the release)
 ====== ======================================= ====== ===========================================
 
-With ``step_en`` low nothing on the gated side changes. Combinationally:
+With ``step_en`` low nothing on the gated side changes. Reset values: state IDLE, winner 0,
+pointer 0, no pending bit, phase 0. Combinationally:
 
 - ``gnt[i] = step_en && state == GRANT && winner == i && own == 0``
 - ``taken[i] = state != IDLE && winner == i``
@@ -107,8 +108,8 @@ proven, never assumed):
 - I2: a requester in OWN has ``pending[i]`` = 0.
 - I3: at most one ``own`` bit.
 - I4: ``winner < NREQ`` and ``pointer < NREQ``; ``phase < GATE_DIV``.
-- I5: when nobody is in WAIT and the state is IDLE, a pending bit belongs to a requester in WAIT
-  or IDLE (left by an abort while taken), never to one in OWN.
+- I5: a pending bit never belongs to a requester in OWN; outside WAIT it is one left by an abort
+  in REQ while taken (the requester is then in IDLE or, after a new request, in REQ).
 
 Cycle diagrams
 --------------

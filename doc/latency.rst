@@ -1,7 +1,10 @@
 Latency
 =======
 
-Figures are for a zero-wait slave with ``cg_en`` high throughout, in cycles of ``clk``. Let
+Figures are for a zero-wait slave with ``cg_en`` high throughout, in cycles of ``clk``: for
+L_RG, from at least T + D cycles before the request until the grant, so that the enables of the
+previous owner's round are already evenly spaced. (If ``cg_en`` rises just after the previous
+grant, the first round can take max(2D, D*ceil(T/D)) + D; at the defaults the wait is then 72.) Let
 D = GATE_DIV, B = BURST_MAX, N = NREQ, and
 
 - T = B + 1: the longest tenure (B beats, and the last data phase), see :doc:`channel`;

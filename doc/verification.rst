@@ -125,13 +125,15 @@ Planted test bugs
 These are deliberate test bugs, applied to copies built for one test only; none is a switch in the
 product.
 
-================== ============================================== ==================================
-copy               change                                         test that must see it
-================== ============================================== ==================================
-``tb/planted/``    zdma_req_hs without the abort exit of WAIT     top_planted_hang: ``hang`` rises
-``zdma_req_hs``    (the documents' unfixed module)                HANG_CYC cycles after the
-                                                                  condition began
-================== ============================================== ==================================
+========================== ========================================== ================================
+copy                       change                                     test that must see it
+========================== ========================================== ================================
+zdma_req_hs, made in the   WAIT ignores abort: the abort exit of WAIT hang_top_planted: ``hang`` rises
+build folder by            removed (the documents' unfixed module)    HANG_CYC cycles after the
+``tb/planted/rules.mk``                                               condition began; the frozen
+                                                                      pins hold the reference state
+                                                                      and ``hang_clear`` releases them
+========================== ========================================== ================================
 
 Results
 -------
