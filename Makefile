@@ -20,6 +20,7 @@ include lint/rules.mk
 include tb/arb/rules.mk
 include tb/hang/rules.mk
 include tb/top/rules.mk
+include tb/planted/rules.mk
 include formal/arb/rules.mk
 include formal/eqy/rules.mk
 include formal/repro/rules.mk

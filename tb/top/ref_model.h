@@ -1,0 +1,195 @@
+// Reference models from the specification: start validation, chunk plan and memory image of a copy,
+// the arbiter's pending bits, states and round-robin grant order, and the latency formulas.
+#pragma once
+
+#include <algorithm>
+#include <cstdint>
+#include <unordered_map>
+#include <vector>
+
+#include "ahb_slave.h"
+
+namespace zdma_tb {
+
+enum StatusCode : unsigned {
+  kStNone = 0,
+  kStOk = 1,
+  kStZero = 2,
+  kStAborted = 3,
+  kStMisaligned = 4,
+  kStRange = 5,
+  kStBusError = 6,
+};
+
+inline bool status_is_error(unsigned status) { return status >= kStMisaligned; }
+
+inline const char* status_name(unsigned status) {
+  static const char* const kNames[] = {"NONE",       "OK",    "ZERO",      "ABORTED",
+                                       "MISALIGNED", "RANGE", "BUS_ERROR", "code7"};
+  return kNames[status & 7];
+}
+
+// Validation of the start cycle, first match wins; kStNone means the copy runs.
+inline unsigned validate_start(uint32_t src, uint32_t dst, uint64_t count, bool abort,
+                               unsigned word_bytes) {
+  const uint64_t space = 1ULL << 32;
+  if (src % word_bytes || dst % word_bytes) return kStMisaligned;
+  if (count == 0) return kStZero;
+  if (src + count * word_bytes > space || dst + count * word_bytes > space) return kStRange;
+  if (abort) return kStAborted;
+  return kStNone;
+}
+
+inline unsigned hburst_for_beats(unsigned beats) {
+  switch (beats) {
+    case 1: return kHburstSingle;
+    case 4: return kHburstIncr4;
+    case 8: return kHburstIncr8;
+    case 16: return kHburstIncr16;
+    default: return kHburstIncr;
+  }
+}
+
+struct Chunk {
+  uint32_t src = 0;
+  uint32_t dst = 0;
+  unsigned beats = 0;
+  unsigned hburst = 0;
+};
+
+// N = min(left, BURST_MAX, words to the next 1 KB boundary of src, and of dst).
+inline std::vector<Chunk> chunk_plan(uint32_t src, uint32_t dst, uint64_t count,
+                                     unsigned word_bytes, unsigned burst_max) {
+  std::vector<Chunk> plan;
+  uint64_t src_next = src;
+  uint64_t dst_next = dst;
+  uint64_t left = count;
+  while (left > 0) {
+    uint64_t beats = std::min<uint64_t>(left, burst_max);
+    beats = std::min<uint64_t>(beats, (kKbBytes - src_next % kKbBytes) / word_bytes);
+    beats = std::min<uint64_t>(beats, (kKbBytes - dst_next % kKbBytes) / word_bytes);
+    Chunk chunk;
+    chunk.src = static_cast<uint32_t>(src_next);
+    chunk.dst = static_cast<uint32_t>(dst_next);
+    chunk.beats = static_cast<unsigned>(beats);
+    chunk.hburst = hburst_for_beats(chunk.beats);
+    plan.push_back(chunk);
+    src_next += beats * word_bytes;
+    dst_next += beats * word_bytes;
+    left -= beats;
+  }
+  return plan;
+}
+
+// Destination words after the whole copy: chunk k is read, then written, for k = 0, 1, ...
+inline std::vector<uint64_t> copy_image(const SparseMem& mem, const std::vector<Chunk>& plan,
+                                        unsigned word_bytes) {
+  std::unordered_map<uint32_t, uint64_t> overlay;
+  std::vector<uint64_t> image;
+  auto read = [&](uint32_t addr) {
+    auto found = overlay.find(addr);
+    return found == overlay.end() ? mem.read(addr) : found->second;
+  };
+  std::vector<uint64_t> buffer;
+  for (const Chunk& chunk : plan) {
+    buffer.clear();
+    for (unsigned beat = 0; beat < chunk.beats; beat++)
+      buffer.push_back(read(chunk.src + beat * word_bytes));
+    for (unsigned beat = 0; beat < chunk.beats; beat++) {
+      overlay[chunk.dst + beat * word_bytes] = buffer[beat];
+      image.push_back(buffer[beat]);
+    }
+  }
+  return image;
+}
+
+enum ArbStateCode : unsigned { kArbIdle = 0, kArbSample = 1, kArbGrant = 2 };
+
+// The arbiter of the specification: pending bits every cycle, state, winner and pointer only
+// with the step enable. Pointer and winner start at 0; the checker loads the values seen after a
+// reset, which the specification leaves open.
+class ArbModel {
+ public:
+  ArbModel(unsigned nreq, unsigned gate_div) : nreq_(nreq), gate_div_(gate_div) { reset(); }
+  void reset() {
+    phase = 0;
+    state = kArbIdle;
+    winner = 0;
+    pointer = 0;
+    pending = 0;
+  }
+  bool step_en() const { return phase == 0; }
+  bool taken(unsigned idx) const { return state != kArbIdle && winner == idx; }
+  // Index granted in this cycle, or -1.
+  int grant(uint32_t own_mask) const {
+    return (step_en() && state == kArbGrant && own_mask == 0) ? static_cast<int>(winner) : -1;
+  }
+  bool sampling() const { return step_en() && state == kArbIdle && pending != 0; }
+  // First pending requester at or after the pointer, cyclically.
+  unsigned pick() const {
+    for (unsigned offset = 0; offset < nreq_; offset++) {
+      unsigned idx = (pointer + offset) % nreq_;
+      if ((pending >> idx) & 1u) return idx;
+    }
+    return pointer;
+  }
+  void step(uint32_t req_mask, uint32_t cancel_mask, uint32_t own_mask, bool cg_en) {
+    const int granted = grant(own_mask);
+    uint32_t next_pending = pending;
+    for (unsigned idx = 0; idx < nreq_; idx++) {
+      const uint32_t bit = 1u << idx;
+      if (cancel_mask & bit)
+        next_pending &= ~bit;
+      else if (req_mask & bit)
+        next_pending |= bit;
+      else if (granted == static_cast<int>(idx))
+        next_pending &= ~bit;
+    }
+    if (step_en()) {
+      if (state == kArbIdle) {
+        if (pending != 0) {
+          winner = pick();
+          pointer = (winner + 1) % nreq_;
+          state = kArbSample;
+        }
+      } else if (state == kArbSample) {
+        state = kArbGrant;
+      } else if (state == kArbGrant) {
+        if (own_mask == 0) state = kArbIdle;
+      }
+    }
+    phase = cg_en ? (phase + 1) % gate_div_ : 0;
+    pending = next_pending;
+  }
+
+  unsigned phase = 0;
+  unsigned state = kArbIdle;
+  unsigned winner = 0;
+  unsigned pointer = 0;
+  uint32_t pending = 0;
+
+ private:
+  unsigned nreq_;
+  unsigned gate_div_;
+};
+
+// Latency formulas of the specification ("Latency"), with at most `waits` wait states in any one
+// tenure; zero-wait slave and cg_en high.
+inline unsigned arb_period(unsigned gate_div, unsigned burst_max, unsigned waits) {
+  const unsigned steps = (burst_max + 2 + waits + gate_div - 1) / gate_div;
+  return gate_div * std::max(3u, steps);
+}
+
+inline unsigned latency_rg(unsigned nreq, unsigned gate_div, unsigned burst_max, unsigned waits) {
+  if (nreq == 1) return 3 * gate_div;
+  const unsigned period = arb_period(gate_div, burst_max, waits);
+  return (nreq - 1) * period + std::max(3 * gate_div, period - gate_div);
+}
+
+inline unsigned latency_ai(unsigned nreq, unsigned gate_div, unsigned burst_max, unsigned waits) {
+  const unsigned own_case = 2 + waits;
+  if (nreq == 1) return std::max(2 * gate_div + 1, own_case);
+  return std::max(arb_period(gate_div, burst_max, waits) - gate_div + 1, own_case);
+}
+
+}  // namespace zdma_tb
