@@ -82,7 +82,16 @@ g+N+2       the requester is IDLE; another channel may take a grant
 =========== ===================================================================
 
 A tenure is thus N+1 cycles at zero wait, and N+1+W with W wait states in it. A grant handed
-back (abort after the sample) is one OWN cycle with no beat.
+back (abort after the sample, or an abort in the very cycle of ``grant_take``) is one OWN cycle
+with no beat.
+
+Around the tenures: a start accepted in cycle t raises ``busy`` and ``need`` in t+1, so the
+requester is in REQ in t+2. After ``burst_end`` in cycle e the requester is IDLE in e+1 and, if the
+channel needs the bus again, in REQ in e+2. After the last tenure (``burst_end`` in e) the ending
+is posted in e+1: ``busy`` falls and ``done`` rises with status OK.
+
+An abort cuts an INCR4, INCR8 or INCR16 burst short with IDLE, as an ERROR does. Slaves on this
+port must tolerate early burst termination, as they must in any multi-master AHB system.
 
 Error table
 -----------

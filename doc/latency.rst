@@ -1,11 +1,11 @@
 Latency
 =======
 
-Figures are for a zero-wait slave with ``cg_en`` high throughout, in cycles of ``clk``: for
-L_RG, from at least T + D cycles before the request until the grant, so that the enables of the
-previous owner's round are already evenly spaced. (If ``cg_en`` rises just after the previous
-grant, the first round can take max(2D, D*ceil(T/D)) + D; at the defaults the wait is then 72.) Let
-D = GATE_DIV, B = BURST_MAX, N = NREQ, and
+Figures are for a zero-wait slave, in cycles of ``clk``, with ``cg_en`` high from at least T + D
+cycles before the request (or the abort) until the grant (or ``busy`` falls), so that the enables
+of the previous owner's round are already evenly spaced. If ``cg_en`` was low just before, the
+first round can be up to D longer: at the defaults, 72 instead of 70 for a request and 19 instead of
+17 for an abort were measured in such cases. Let D = GATE_DIV, B = BURST_MAX, N = NREQ, and
 
 - T = B + 1: the longest tenure (B beats, and the last data phase), see :doc:`channel`;
 - P = D * max(3, ceil((B + 2) / D)): the longest arbitration round. After a grant in cycle g the
