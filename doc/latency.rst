@@ -1,11 +1,12 @@
 Latency
 =======
 
-Figures are for a zero-wait slave, in cycles of ``clk``, with ``cg_en`` high from at least T + D
-cycles before the request (or the abort) until the grant (or ``busy`` falls), so that the enables
-of the previous owner's round are already evenly spaced. If ``cg_en`` was low just before, the
-first round can be up to D longer: at the defaults, 72 instead of 70 for a request and 19 instead of
-17 for an abort were measured in such cases. Let D = GATE_DIV, B = BURST_MAX, N = NREQ, and
+Figures are for a zero-wait slave, in cycles of ``clk``, with ``cg_en`` high until the grant (or
+until ``busy`` falls) and already high before: from at least T + D cycles before the request for
+L_RG, and T + 2D + 2 cycles before the abort for L_AI, so that the enables of the previous owner's
+round are evenly spaced. If ``cg_en`` was low just before, the first round can be up to D longer:
+at the defaults 72 instead of 70 for a request and 19 instead of 17 for an abort were found. Let
+D = GATE_DIV, B = BURST_MAX, N = NREQ, and
 
 - T = B + 1: the longest tenure (B beats, and the last data phase), see :doc:`channel`;
 - P = D * max(3, ceil((B + 2) / D)): the longest arbitration round. After a grant in cycle g the
@@ -36,7 +37,8 @@ Scenario that reaches it (N >= 4): channel i-1 takes a grant in cycle t-D and st
 B beats; channel i+1 is sampled in cycle t, in which channel i requests; channels i+1, i+2, ... i-1
 each have a B-beat tenure, and channel i-1 asks again after its first one. At NREQ 16, GATE_DIV 8
 the bound is also reached by all 16 requesting in one enabled cycle (the last waits 3D + 15P).
-For N = 2 and 3 the formula is an upper bound; that it is reached is not shown (known issues).
+For N = 2, and for N = 3 at GATE_DIV 1 with BURST_MAX 3 or more, the formula is an upper bound
+that is not reached (see :doc:`known_issues`); at every other corner probed it is reached.
 
 Values: defaults (N 4, D 2, B 16): P = 18, **L_RG = 70**. N 16, D 8, B 16: P = 24, L_RG = 384.
 N 1, D 2: L_RG = 6.
