@@ -18,30 +18,35 @@ Request-to-grant
 
 Measured from the cycle a requester is in REQ to the cycle of the grant pulse it takes.
 
-========= ===============================================
-NREQ      worst case L_RG
-========= ===============================================
-1         3D
-2 to 16   (N - 1) * P + max(3D, P - D)
-========= ===============================================
+L_RG = (N - 1) * P + F, where the first round F is
+
+=================================================== ===============
+NREQ, GATE_DIV                                      F
+=================================================== ===============
+N >= 4; N = 3 with D >= 2                           max(3D, P - D)
+N <= 2; N = 3 with D = 1                            3D
+=================================================== ===============
 
 Derivation. Round-robin lets at most N-1 other requesters be sampled before requester i once it is
 pending, and consecutive grants are at most P apart. The first grant after the request is at most
 max(3D, P - D) away: if the arbiter samples another requester in the very cycle of i's request, its
 grant waits at most for the previous owner, granted D cycles before that sample (P - D); if the
 arbiter was idle with nothing pending, the first sample is at most D cycles on and its grant 2D
-later (3D). At N = 1 there is no other owner, and a request that just misses an enabled cycle waits
-D for the sample, D for GRANT and D for the grant pulse.
+later (3D). The P - D case needs that previous owner to be a third channel (neither i nor the one
+sampled), which must then request again in time for its own turn: impossible at N <= 2, and at
+N = 3 with D = 1 its second request comes one cycle too late, so there F = 3D. At N = 1 a request
+that just misses an enabled cycle waits D for the sample, D for GRANT and D for the grant pulse.
 
 Scenario that reaches it (N >= 4): channel i-1 takes a grant in cycle t-D and starts a tenure of
 B beats; channel i+1 is sampled in cycle t, in which channel i requests; channels i+1, i+2, ... i-1
-each have a B-beat tenure, and channel i-1 asks again after its first one. At NREQ 16, GATE_DIV 8
-the bound is also reached by all 16 requesting in one enabled cycle (the last waits 3D + 15P).
-For N = 2, and for N = 3 at GATE_DIV 1 with BURST_MAX 3 or more, the formula is an upper bound
-that is not reached (see :doc:`known_issues`); at every other corner probed it is reached.
+each have a B-beat tenure, and channel i-1 asks again after its first one. With F = 3D the bound
+is reached by all channels requesting in one enabled cycle, i last in round-robin order (at NREQ 16,
+GATE_DIV 8 the last waits 3D + 15P). The F = 3D rows for N = 2 and 3 were found exact by an
+exhaustive search of the reference model's reachable states, which is not a make target (see
+:doc:`known_issues`).
 
 Values: defaults (N 4, D 2, B 16): P = 18, **L_RG = 70**. N 16, D 8, B 16: P = 24, L_RG = 384.
-N 1, D 2: L_RG = 6.
+N 1, D 2: L_RG = 6. N 2, D 2, B 16: L_RG = 24.
 
 Abort-to-idle
 -------------
