@@ -10,6 +10,8 @@ channel samples ``src_addr``, ``dst_addr`` and ``word_count`` and clears ``done`
 ending: ``done`` or ``error`` rises with its status code, ``busy`` falls, and the three levels hold
 until the next accepted start. A start while ``busy`` is high is ignored: the running transfer
 goes on and ``start_ignored`` rises from the next cycle. An abort while not busy is ignored.
+``start`` is meant as a one-cycle pulse: held high, it is taken again as soon as ``busy`` is low
+(and raises ``start_ignored`` while the transfer it started runs).
 
 Validation happens in the start cycle, in this order; the first that applies is the ending, posted
 in the cycle after the start with no request and no bus traffic:
@@ -126,6 +128,8 @@ Details that decide the endings:
   an abort came in any cycle with ``busy`` high, even on the last beat; otherwise OK.
 - An aborted read tenure writes nothing of its chunk. An aborted write tenure leaves written the
   beats whose data phases completed. An ERROR on a write beat leaves that word to the slave.
+- An ERROR for one cycle only, with HREADY high, breaks AHB-Lite; the channel still takes it as a
+  bus error, and a beat whose address was accepted in that cycle completes.
 - HRESP ERROR, first cycle (HREADY low): the master still presents the next address phase if there
   is one. Second cycle (HREADY high): it drives IDLE, ends the tenure (``burst_end``) and posts the
   error in the next cycle.

@@ -13,3 +13,9 @@ One line and a reason each: failing tests, missed targets, features not yet buil
   early burst termination is not supported.
 - Verilator renames the port ``abort`` (a C library name) to ``__SYM__abort`` in its C++ model;
   the C++ harnesses use the renamed member, and the lint waiver for SYMRSVDWORD says why.
+- ``m_hwdata`` carries the burst buffer's read register, which is not reset (a RAM output): it is
+  unknown in a four-state simulation until the buffer is first written. It is data only; no
+  control output depends on it.
+- Timing before layout (a reviewer's estimate, not the flow): the chunk-plan path into the address
+  adders and the fan-out of ``m_hready`` into the buffer write enables at NREQ 16 have the least
+  slack (about 1.7 ns and 0.8 ns of 20 ns at the slow corner).

@@ -153,6 +153,8 @@ module zdma_ahb_master #(
         state_next = MST_IDLE;
       end
       default: begin
+        // An illegal state ends the tenure, so the bus is released rather than held forever.
+        burst_end        = 1'b1;
         htrans_next      = `ZDMA_HTRANS_IDLE;
         data_active_next = 1'b0;
         state_next       = MST_IDLE;
