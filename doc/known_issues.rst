@@ -16,6 +16,7 @@ One line and a reason each: failing tests, missed targets, features not yet buil
 - ``m_hwdata`` carries the burst buffer's read register, which is not reset (a RAM output): it is
   unknown in a four-state simulation until the buffer is first written. It is data only; no
   control output depends on it.
-- Timing before layout (a reviewer's estimate, not the flow): the chunk-plan path into the address
-  adders and the fan-out of ``m_hready`` into the buffer write enables at NREQ 16 have the least
-  slack (about 1.7 ns and 0.8 ns of 20 ns at the slow corner).
+- Timing before layout, estimated outside any make target (``make pnr`` gives the figures of
+  record): the chunk-plan path into the address adders and the fan-out of ``m_hready`` into the
+  buffer write enables at NREQ 16 have the least slack, about 1.7 ns and 0.8 ns of 20 ns at the
+  slow corner.
