@@ -3,9 +3,6 @@ Known issues
 
 One line and a reason each: failing tests, missed targets, features not yet built, weaknesses.
 
-- The exactness of L_RG at NREQ 2 and 3, where the first round F is 3D, rests on an exhaustive
-  search of the reference model's state space (NREQ up to 5, GATE_DIV {1,2,3,4,8}, BURST_MAX
-  {1,2,3,4,8,15,16}) run as a probe; it is not yet a make target, and no directed test reaches it.
 - The latency bounds hold only with ``cg_en`` already high before the event (T + D cycles for
   L_RG, T + 2D + 2 for L_AI); when the gating is switched on just before, a wait up to D longer was measured (72 for 70, 19 for 17 at the
   defaults). The formulas are stated with that premise; no bound is given for the switching case.

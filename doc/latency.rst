@@ -41,9 +41,10 @@ Scenario that reaches it (N >= 4): channel i-1 takes a grant in cycle t-D and st
 B beats; channel i+1 is sampled in cycle t, in which channel i requests; channels i+1, i+2, ... i-1
 each have a B-beat tenure, and channel i-1 asks again after its first one. With F = 3D the bound
 is reached by all channels requesting in one enabled cycle, i last in round-robin order (at NREQ 16,
-GATE_DIV 8 the last waits 3D + 15P). The F = 3D rows for N = 2 and 3 were found exact by an
-exhaustive search of the reference model's reachable states, which is not a make target (see
-:doc:`known_issues`).
+GATE_DIV 8 the last waits 3D + 15P). Directed unit tests reach the bound at NREQ 1, 2, 3, 4 and 16
+(``make test``, tests ``arb_latency_*``); ``arb_latency_exhaustive_*`` search every state of the
+reference model reachable from reset with ``cg_en`` high and find both bounds exact at NREQ 1 to 3
+for GATE_DIV {1,2,3,4,8} x BURST_MAX {1,2,3,4,8,16}, and at NREQ 4 on a subset.
 
 Values: defaults (N 4, D 2, B 16): P = 18, **L_RG = 70**. N 16, D 8, B 16: P = 24, L_RG = 384.
 N 1, D 2: L_RG = 6. N 2, D 2, B 16: L_RG = 24.
