@@ -16,4 +16,5 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    verification
    results_formal_eqy
    results_formal_hang
+   results_flow
    known_issues

@@ -6,8 +6,9 @@ with the slang frontend) takes each block at its default parameters to a routed 
 sky130hd. Setup and hold are checked at the slow corner (ss, 100 C, 1.60 V) and the fast corner
 (ff, -40 C, 1.95 V) after extraction of the routed layout.
 
-Command, from the repository root, on a copy of the working tree with the RTL of all units in
-place (before the first commit of the RTL)::
+Command, from the repository root, on a copy of the working tree taken before the last edits of
+zdma_chan_ctl, zdma_ahb_master, zdma_arb and zdma_top (comments, an illegal-state branch and a
+lint attribute); the figures are those of that snapshot::
 
     make pnr PNR_CORES=2
 

@@ -66,7 +66,7 @@ module zdma_arb #(
       assign phase = phase_reg;
     end else begin : g_no_phase
       // At GATE_DIV 1 every cycle is enabled and cg_en has no effect.
-      wire unused_cg_en = cg_en;
+      (* unused *) wire unused_cg_en = cg_en;
       assign phase = {PHASE_W{1'b0}};
     end
   endgenerate
