@@ -16,5 +16,6 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    verification
    results_formal_eqy
    results_formal_hang
+   results_formal_chan
    results_flow
    known_issues

@@ -5,24 +5,24 @@ module zdma_arb_pair #(
     parameter NREQ     = 4,
     parameter GATE_DIV = 2
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
-    input  wire                                 cg_en,
-    input  wire [                     NREQ-1:0] need,
-    input  wire [                     NREQ-1:0] abort,
-    input  wire [                     NREQ-1:0] burst_end,
-    output wire [                     NREQ-1:0] req,
-    output wire [                     NREQ-1:0] cancel,
-    output wire [                     NREQ-1:0] own,
-    output wire [                     NREQ-1:0] grant_take,
-    output wire [                     NREQ-1:0] gnt,
-    output wire [                     NREQ-1:0] taken,
-    output wire [NREQ*`ZDMA_HS_STATE_W-1:0]     hs_state,
-    output wire                                 step_en,
-    output wire [    `ZDMA_ARB_STATE_W-1:0]     arb_state,
-    output wire [          `ZDMA_IDX_W-1:0]     winner,
-    output wire [          `ZDMA_IDX_W-1:0]     pointer,
-    output wire [                     NREQ-1:0] pending
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             cg_en,
+    input  wire [                 NREQ-1:0] need,
+    input  wire [                 NREQ-1:0] abort,
+    input  wire [                 NREQ-1:0] burst_end,
+    output wire [                 NREQ-1:0] req,
+    output wire [                 NREQ-1:0] cancel,
+    output wire [                 NREQ-1:0] own,
+    output wire [                 NREQ-1:0] grant_take,
+    output wire [                 NREQ-1:0] gnt,
+    output wire [                 NREQ-1:0] taken,
+    output wire [NREQ*`ZDMA_HS_STATE_W-1:0] hs_state,
+    output wire                             step_en,
+    output wire [    `ZDMA_ARB_STATE_W-1:0] arb_state,
+    output wire [          `ZDMA_IDX_W-1:0] winner,
+    output wire [          `ZDMA_IDX_W-1:0] pointer,
+    output wire [                 NREQ-1:0] pending
 );
 
   genvar idx;

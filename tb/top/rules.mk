@@ -5,7 +5,8 @@ TB_TOP_HDRS := tb/top/top_env.h tb/top/top_checker.h tb/top/ref_model.h tb/top/a
 TB_TOP_RTL := rtl/zdma_top.f rtl/zdma_defs.vh \
   $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/zdma_top.f)
 # Bound checkers that carry their own bind statement.
-TB_TOP_SVA := sva/zdma_arb_chk.sv sva/zdma_req_hs_chk.sv sva/zdma_hang_mon_chk.sv
+TB_TOP_SVA := sva/zdma_arb_chk.sv sva/zdma_req_hs_chk.sv sva/zdma_hang_mon_chk.sv \
+  sva/zdma_chan_chk.sv sva/zdma_top_chk.sv
 
 # $(1) build name, $(2) NREQ, $(3) GATE_DIV, $(4) HDATA_W, $(5) BURST_MAX
 define TB_TOP_CONFIG
