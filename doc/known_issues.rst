@@ -17,3 +17,11 @@ One line and a reason each: failing tests, missed targets, features not yet buil
   record): the chunk-plan path into the address adders and the fan-out of ``m_hready`` into the
   buffer write enables at NREQ 16 have the least slack, about 1.7 ns and 0.8 ns of 20 ns at the
   slow corner.
+- Not proven formally, checked in simulation only: the chunk-plan assertions of the channel
+  checker (first address, HBURST and beat count of each burst, every word copied on an OK ending);
+  abc pdr had not converged after 12 minutes. See the channel's formal results.
+- The latency bounds are proven on the channel bench and at the top at NREQ 2; at the top at NREQ
+  4 and above they did not converge in 15 minutes and are checked in simulation only. The channel
+  checkers are not in the NREQ 16 top proofs for the same reason.
+- That a transfer with no abort eventually ends is not claimed formally (the slave may stall);
+  at most one ending per start is proven.
