@@ -472,8 +472,9 @@ void test_latency(TestContext& t) {
 // The overlap scenario with cg_en rising in the cycle after the current owner's grant: the grant
 // was given off the divider grid that starts with cg_en high, so the first grant after the request
 // waits for the first enabled cycle at or after the release, D * ceil(T / D) after the request,
-// instead of P - D. The exact figure follows from the tables of the request handshake; the pair
-// checker's L_RG assertion, armed at the request with cg_en high, judges the bound.
+// instead of P - D. The exact figure follows from the tables of the request handshake. The request
+// lies outside the premise of L_RG (cg_en high from T + D cycles before it), so neither this test
+// nor the pair checker holds it to L_RG.
 void test_latency_cg_rise(TestContext& t) {
   ArbBench& bench = t.bench;
   const unsigned nreq = bench.nreq();
