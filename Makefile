@@ -35,7 +35,17 @@ test:
 	$(MAKE) -j$(JOBS) test-bins
 	tb/run-tests $(BUILD)/test tests/cases/*.list
 
-formal: $(FORMAL_TARGETS)
+# Every formal bench in turn, each table kept; then all tables in one, and a line per bench.
+formal:
+	@mkdir -p $(BUILD)/formal; status=0; rm -f $(BUILD)/formal/summary.txt; \
+	for target in $(FORMAL_TARGETS); do \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$target >$(BUILD)/formal/$$target.log 2>&1; then \
+	    result=PASS; else result=FAIL; status=1; fi; \
+	  echo "$$target $$result $$(( $$(date +%s) - start ))s" >>$(BUILD)/formal/summary.txt; \
+	done; \
+	for target in $(FORMAL_TARGETS); do echo "== $$target"; cat $(BUILD)/formal/$$target.log; done; \
+	echo "== summary: bench, result, time"; cat $(BUILD)/formal/summary.txt; exit $$status
 
 clean:
 	rm -rf $(BUILD)
