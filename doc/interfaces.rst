@@ -119,8 +119,8 @@ unit         encoding
 ============ ========================================================
 zdma_req_hs  IDLE 0, REQ 1, WAIT 2, OWN 3 (the documents' R_IDLE, R_REQ, R_WAIT, R_ACT)
 zdma_arb     IDLE 0, SAMPLE 1, GRANT 2 (the documents' A_IDLE, A_SAMPLE, A_GRANT)
-chan_ctl     IDLE is 0; other values are the designer's, listed in its file header
-ahb_master   IDLE is 0; other values are the designer's, listed in its file header
+chan_ctl     IDLE is 0; other values are set in the RTL and listed in its file header
+ahb_master   IDLE is 0; other values are set in the RTL and listed in its file header
 ============ ========================================================
 
 Ports of zdma_top

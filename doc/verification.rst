@@ -1,12 +1,12 @@
 Verification plan
 =================
 
-Who writes what
----------------
+Independence
+------------
 
 The RTL, the bound checkers with the formal benches, and the C++ tests with their reference models
-are written by different engineers, each from this specification. Expected values come from the
-reference models, never from the design.
+are written separately, each from this specification. Expected values come from the reference
+models, never from the design.
 
 Make targets
 ------------
