@@ -28,6 +28,9 @@ target             what it runs
 ``make formal-eqy`` eqy: the pair at NREQ 1, GATE_DIV 2 against the documents' fixed module
 ``make formal-repro`` the documents' table reproduced on their own module
 ``make formal-hang`` the hang monitor's bench
+``make formal-chan`` the channel's bench: zdma_chan behind zdma_arb at NREQ 1
+``make formal-top`` the subsystem's bench: zdma_top at NREQ 2, 4 and 16
+``make formal``    every bench in turn, their tables in one, a summary line per bench
 ``make pnr``       the stock OpenROAD flow on each block (outside the per-landing CI)
 ================== ======================================================================
 
@@ -138,4 +141,5 @@ build folder by            removed (the documents' unfixed module)    HANG_CYC c
 Results
 -------
 
-Each target records its results here, beside the target that produced them, when it is run.
+The results of each formal target and of the layout, as run, are in the results chapters, each
+beside the target that produced it.
