@@ -25,3 +25,8 @@ One line and a reason each: failing tests, missed targets, features not yet buil
   checkers are not in the NREQ 16 top proofs for the same reason.
 - That a transfer with no abort eventually ends is not claimed formally (the slave may stall);
   at most one ending per start is proven.
+- The request-to-grant assertion (A7) on the arbiter bench is proven at nine corners, the
+  defaults among them; at NREQ 4 GATE_DIV 8 BURST_MAX 16 and NREQ 16 GATE_DIV 2 BURST_MAX 16 abc
+  pdr did not decide it in 900 s, and k-induction does not decide it at the defaults
+  (``make formal-arb-extra``, which fails while they stay undecided). It is checked there in
+  simulation only.
