@@ -6,11 +6,14 @@ with the slang frontend) takes each block at its default parameters to a routed 
 sky130hd. Setup and hold are checked at the slow corner (ss, 100 C, 1.60 V) and the fast corner
 (ff, -40 C, 1.95 V) after extraction of the routed layout.
 
-Command, from the repository root, on a copy of the working tree taken before the last edits of
-zdma_chan_ctl, zdma_ahb_master, zdma_arb and zdma_top (comments, an illegal-state branch and a
-lint attribute); the figures are those of that snapshot::
+Command, from the repository root, on a clone of the tree::
 
     make pnr PNR_CORES=2
+
+Two runs were made: run A on a snapshot of the working tree taken before the last edits of
+zdma_chan_ctl, zdma_ahb_master, zdma_arb and zdma_top (comments, an illegal-state branch of the AHB
+master and a lint attribute), with ``PNR_CORES=2``; run B on the landed tree with ``PNR_CORES=4``.
+Run B of zdma_top had not finished when the tree landed; its row is that of run A.
 
 Constraints
 -----------
@@ -25,15 +28,18 @@ Results
 
 Slack in ns; cells are the standard cells with tap cells, without fill; area in um^2.
 
-============= ======= ======= ====== ====== ===== ====== ======= ======= ===
-block         setup   hold    setup  hold   DRC   cells  area    core    run
-              slow    slow    fast   fast                                min
-============= ======= ======= ====== ====== ===== ====== ======= ======= ===
-zdma_arb      4.428   0.688   6.629  0.071  0     168    1291    2432    2
-zdma_hang_mon 8.158   0.656   11.970 0.047  0     486    4024    6277    2
-zdma_chan     2.046   0.745   6.679  0.041  0     4088   40511   81979   19
-zdma_top      0.913   0.648   9.888  0.041  0     17473  167856  340319  67
-============= ======= ======= ====== ====== ===== ====== ======= ======= ===
+============= === ======= ======= ====== ====== ===== ====== ======= ======= ===
+block         run setup   hold    setup  hold   DRC   cells  area    core    run
+                  slow    slow    fast   fast                                min
+============= === ======= ======= ====== ====== ===== ====== ======= ======= ===
+zdma_arb      B   4.428   0.688   6.629  0.071  0     168    1291    2432    -
+zdma_hang_mon B   8.158   0.656   11.970 0.047  0     486    4024    6277    -
+zdma_chan     B   4.324   0.662   6.680  0.030  0     4064   40309   80938   -
+zdma_top      A   0.913   0.648   9.888  0.041  0     17473  167856  340319  67
+============= === ======= ======= ====== ====== ===== ====== ======= ======= ===
+
+Run times are those of run A; run B's were not recorded. Run A gave the same zdma_arb and zdma_hang_mon figures as run B, and zdma_chan at 2.046 ns of
+slow-corner setup slack with 4088 cells.
 
 Every net is routed in every block, the router reports no DRC violation, no antenna violation
 is left (the router added 3 diodes in zdma_top), and no slew, capacitance or fanout limit is

@@ -143,3 +143,7 @@ Results
 
 The results of each formal target and of the layout, as run, are in the results chapters, each
 beside the target that produced it.
+
+``make formal`` on a clean clone of the landed tree (three runs at a time on a shared 8-core
+machine): formal-arb PASS (120 rows, 692 s), formal-eqy PASS (7 s), formal-repro PASS (8 s),
+formal-hang PASS (12 s), formal-chan PASS (93 s), formal-top PASS (776 s).
