@@ -30,3 +30,5 @@ One line and a reason each: failing tests, missed targets, features not yet buil
   pdr did not decide it in 900 s, and k-induction does not decide it at the defaults
   (``make formal-arb-extra``, which fails while they stay undecided). It is checked there in
   simulation only.
+- Not yet built: simulation of the routed netlist (one top-level test, and reset from X in Icarus
+  with every control output known), which a release needs beside ``make pnr``.
