@@ -180,10 +180,13 @@ inline unsigned arb_period(unsigned gate_div, unsigned burst_max, unsigned waits
   return gate_div * std::max(3u, steps);
 }
 
+// The first round waits for a third channel's tenure only at NREQ 4 and up, or 3 with GATE_DIV 2 up.
 inline unsigned latency_rg(unsigned nreq, unsigned gate_div, unsigned burst_max, unsigned waits) {
-  if (nreq == 1) return 3 * gate_div;
   const unsigned period = arb_period(gate_div, burst_max, waits);
-  return (nreq - 1) * period + std::max(3 * gate_div, period - gate_div);
+  const bool first_waits_owner = (nreq >= 4) || (nreq == 3 && gate_div >= 2);
+  const unsigned first_round =
+      first_waits_owner ? std::max(3 * gate_div, period - gate_div) : 3 * gate_div;
+  return (nreq - 1) * period + first_round;
 }
 
 inline unsigned latency_ai(unsigned nreq, unsigned gate_div, unsigned burst_max, unsigned waits) {
