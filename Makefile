@@ -33,7 +33,7 @@ test-bins: $(TEST_BINS)
 
 test:
 	$(MAKE) -j$(JOBS) test-bins
-	tb/run-tests $(BUILD)/test tests/cases/*.list
+	BUILD=$(BUILD) tb/run-tests $(BUILD)/test tests/cases/*.list
 
 # Every formal bench in turn, each table kept; then all tables in one, and a line per bench.
 formal:

@@ -8,6 +8,7 @@
 
 #include "Vzdma_arb_pair.h"
 #include "verilated.h"
+#include "../coverage_dump.h"
 
 #ifndef TB_NREQ
 #error "TB_NREQ must match the NREQ the pair was built with"
@@ -57,7 +58,10 @@ ArbBench::ArbBench(int argc, char** argv, const std::string& name, unsigned burs
   top_->eval();
 }
 
-ArbBench::~ArbBench() { top_->final(); }
+ArbBench::~ArbBench() {
+  top_->final();
+  zdma_write_coverage(context_.get());
+}
 
 PairSignals ArbBench::peek() const {
   PairInputs quiet;

@@ -14,6 +14,7 @@
 #include "hang_model.h"
 #include "port_bits.h"
 #include "verilated.h"
+#include "../coverage_dump.h"
 
 static const unsigned kNreq = TB_NREQ;
 static const unsigned kStateW = TB_STATE_W;
@@ -30,7 +31,10 @@ class Bench {
     dut_->clk = 0;
     dut_->eval();
   }
-  ~Bench() { dut_->final(); }
+  ~Bench() {
+    dut_->final();
+    zdma_write_coverage(context_.get());
+  }
 
   // Inputs of the current cycle.
   bool rst_n = false;

@@ -13,6 +13,7 @@
 #include "../top/ahb_slave.h"
 #include "Vzdma_top.h"
 #include "verilated.h"
+#include "../coverage_dump.h"
 
 static const unsigned kNreq = 4;
 static const unsigned kGateDiv = 2;
@@ -60,7 +61,10 @@ class TopBench {
     dut_->clk = 0;
     dut_->eval();
   }
-  ~TopBench() { dut_->final(); }
+  ~TopBench() {
+    dut_->final();
+    zdma_write_coverage(context_.get());
+  }
 
   // Inputs of the current cycle; start, abort and hang_clear are pulses, cleared after each cycle.
   bool rst_n = false;

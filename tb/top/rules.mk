@@ -33,4 +33,4 @@ $(eval $(call TB_TOP_CONFIG,g1,4,1,32,16))
 .PHONY: test-top
 test-top:
 	$(MAKE) -j$(JOBS) $(TB_TOP_BINS)
-	tb/run-tests $(BUILD)/test-top tests/cases/top.list
+	BUILD=$(BUILD) tb/run-tests $(BUILD)/test-top tests/cases/top.list

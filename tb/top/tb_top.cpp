@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "top_env.h"
+#include "../coverage_dump.h"
 
 using namespace zdma_tb;
 
@@ -922,6 +923,7 @@ int main(int argc, char** argv) {
       std::printf("FAIL %s\n", name.c_str());
       exit_code = 1;
     }
+    zdma_write_coverage(context.get());
   }
   return exit_code;
 }
