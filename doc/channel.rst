@@ -4,28 +4,45 @@ The channel and the master multiplexer
 Pins and endings
 ----------------
 
-A start is *accepted* in a cycle with ``start`` high and ``busy`` low. At an accepted start the
-channel samples ``src_addr``, ``dst_addr`` and ``word_count`` and clears ``done``, ``error``,
-``status`` and ``start_ignored`` (from the next cycle). Every accepted start ends in exactly one
-ending: ``done`` or ``error`` rises with its status code, ``busy`` falls, and the three levels hold
-until the next accepted start. A start while ``busy`` is high is ignored: the running transfer
+A start is *accepted* in a cycle with ``start`` high and ``busy`` low. At an accepted start in
+cycle t the channel registers ``src_addr``, ``dst_addr`` and ``word_count`` (the command) and
+whether ``abort`` is high, clears ``done``, ``error``, ``status`` and ``start_ignored``, and enters
+CHECK: ``busy`` is high from t+1. Every accepted start ends in exactly one ending: ``done`` or
+``error`` rises with its status code, ``busy`` falls, and the three levels hold until the next
+accepted start. A start while ``busy`` is high (CHECK included) is ignored: the running transfer
 goes on and ``start_ignored`` rises from the next cycle. An abort while not busy is ignored.
 ``start`` is meant as a one-cycle pulse: held high, it is taken again as soon as ``busy`` is low
 (and raises ``start_ignored`` while the transfer it started runs).
 
-Validation happens in the start cycle, in this order; the first that applies is the ending, posted
-in the cycle after the start with no request and no bus traffic:
+Validation runs in the CHECK cycle t+1, from the command registers, never from the pins: no path
+from a data pin crosses more than the logic in front of its first register, so the 33-bit range
+adders sit between registers. In this order, the first that applies is the ending, posted in t+2
+with no request and no bus traffic:
 
 ===== ============================================================= ====== ================
-order condition (WB = HDATA_W/8)                                    ending status
+order condition (WB = HDATA_W/8), on the registered command         ending status
 ===== ============================================================= ====== ================
-1     ``src_addr`` or ``dst_addr`` not a multiple of WB             error  MISALIGNED
-2     ``word_count`` = 0                                            done   ZERO
-3     ``src_addr + count*WB > 2^32`` or ``dst_addr + count*WB > 2^32`` error  RANGE
-4     ``abort`` high in the start cycle                             done   ABORTED
+1     source or destination not a multiple of WB                    error  MISALIGNED
+2     count = 0                                                     done   ZERO
+3     ``src + count*WB > 2^32`` or ``dst + count*WB > 2^32``        error  RANGE
+4     ``abort`` high in the start cycle t or in the CHECK cycle t+1 done   ABORTED
 ===== ============================================================= ====== ================
 
-Otherwise ``busy`` rises in the cycle after the start and the copy runs.
+Otherwise the channel leaves CHECK for its first read tenure in t+2: ``need`` is high in t+2 and
+the requester is in REQ in t+3. A zero count thus raises ``done`` two cycles after the start, with
+no bus traffic and no request: "at once" in the sense of the requirements, one register stage later
+than an unregistered check would be.
+
+::
+
+  cycle        t        t+1      t+2      t+3
+  start        1        .        .        .
+  ctl_state    IDLE     CHECK    RD_REQ   RD_REQ     (valid command)
+  busy         .        1        1        1
+  need         .        .        1        1
+  hs_state     IDLE     IDLE     IDLE     REQ
+  ctl_state    IDLE     CHECK    IDLE     IDLE       (zero count)
+  done         .        .        1        1
 
 Copy and chunk plan
 -------------------
@@ -87,8 +104,8 @@ A tenure is thus N+1 cycles at zero wait, and N+1+W with W wait states in it. A 
 back (abort after the sample, or an abort in the very cycle of ``grant_take``) is one OWN cycle
 with no beat.
 
-Around the tenures: a start accepted in cycle t raises ``busy`` and ``need`` in t+1, so the
-requester is in REQ in t+2. After ``burst_end`` in cycle e the requester is IDLE in e+1 and, if the
+Around the tenures: a start accepted in cycle t raises ``busy`` in t+1 (CHECK) and ``need`` in
+t+2, so the requester is in REQ in t+3. After ``burst_end`` in cycle e the requester is IDLE in e+1 and, if the
 channel needs the bus again, in REQ in e+2. After the last tenure (``burst_end`` in e) the ending
 is posted in e+1: ``busy`` falls and ``done`` rises with status OK.
 
@@ -98,19 +115,21 @@ port must tolerate early burst termination, as they must in any multi-master AHB
 Error table
 -----------
 
-Times are cycles after the event, zero-wait slave.
+Times are cycles after the event, zero-wait slave; for the validation endings the event is the
+accepted start.
 
 ===================================== ==================================================== =========================== ==========
 case                                  bus traffic                                          request                     ending
 ===================================== ==================================================== =========================== ==========
-zero count                            none                                                 none                        done ZERO, +1
-misaligned source or destination      none                                                 none                        error MISALIGNED, +1
-range passes 2^32                     none                                                 none                        error RANGE, +1
+zero count                            none                                                 none                        done ZERO, +2
+misaligned source or destination      none                                                 none                        error MISALIGNED, +2
+range passes 2^32                     none                                                 none                        error RANGE, +2
 start while busy                      the running transfer goes on                         unchanged                   ``start_ignored`` +1
 HRESP ERROR on a beat                 the two-cycle response completes; the next address   dropped: bus released       error BUS_ERROR, the cycle
                                       phase is cancelled to IDLE in its second cycle                                   after the second cycle
-abort, requester IDLE, REQ, or WAIT   none further                                         cancelled, pending cleared  done ABORTED, +1
-before the sample
+abort in the start cycle              none                                                 none                        done ABORTED, +2
+abort in CHECK, or requester IDLE,    none further                                         cancelled, pending cleared  done ABORTED, +1
+REQ, or WAIT before the sample
 abort after the sample, before grant  the grant is taken and handed back with no beat      released                    done ABORTED, 2 cycles
                                                                                                                        after the grant
 abort mid-burst                       the address phase on the bus completes with its      released                    done ABORTED, the cycle

@@ -45,20 +45,26 @@ while ``hang`` is low restarts the count. A reset in operation clears all three.
 Frozen pins in zdma_top
 -----------------------
 
-``frozen_state`` has 9*NREQ+10 bits, least significant first. With i the channel and
+``frozen_state`` has 9*NREQ+14 bits, least significant first. With i the channel and
 X = 8*NREQ:
 
-======================== ========================================
-bits                     content
-======================== ========================================
-``[8i+1 : 8i]``          requester state of channel i
-``[8i+4 : 8i+2]``        control state of channel i
-``[8i+7 : 8i+5]``        AHB master state of channel i
-``[X+1 : X]``            arbiter state
-``[X+5 : X+2]``          winner
-``[X+9 : X+6]``          pointer
-``[X+9+NREQ : X+10]``    pending bits
-======================== ========================================
+============================= ==========================================
+bits                          content
+============================= ==========================================
+``[8i+1 : 8i]``               requester state of channel i
+``[8i+4 : 8i+2]``             control state of channel i
+``[8i+7 : 8i+5]``             AHB master state of channel i
+``[X+1 : X]``                 arbiter state
+``[X+5 : X+2]``               winner
+``[X+9 : X+6]``               pointer
+``[X+9+NREQ : X+10]``         pending bits
+``[X+12+NREQ : X+10+NREQ]``   divider phase of the arbiter's step enable
+``[X+13+NREQ]``               step enable of that cycle (``phase == 0``)
+============================= ==========================================
+
+The phase and the step enable are in the vector because the hang this product exists to debug
+depends on them: a frozen snapshot tells an abort in an enable-low cycle from one in an enabled
+cycle.
 
 The monitor itself is generic: NREQ waiting and pending bits, one idle bit and a state vector of
 STATE_W bits, so it is usable alone with any requester and arbiter.

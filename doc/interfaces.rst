@@ -72,31 +72,32 @@ Shared definitions
 on. Each unit names its own FSM states with localparams; the encodings below are fixed because the
 hang monitor's pins, the checkers and the reference models read them.
 
-================== ===== =======================================================
-macro              value meaning
-================== ===== =======================================================
-ZDMA_HTRANS_IDLE   2'b00 no transfer
-ZDMA_HTRANS_NONSEQ 2'b10 first beat of a burst
-ZDMA_HTRANS_SEQ    2'b11 later beats
-ZDMA_HBURST_SINGLE 3'b000 one beat
-ZDMA_HBURST_INCR   3'b001 undefined-length incrementing
-ZDMA_HBURST_INCR4  3'b011 4 beats
-ZDMA_HBURST_INCR8  3'b101 8 beats
-ZDMA_HBURST_INCR16 3'b111 16 beats
-ZDMA_HSIZE_32      3'b010 word of 32 bits
-ZDMA_HSIZE_64      3'b011 word of 64 bits
+================== ======= =======================================================
+macro              value   meaning
+================== ======= =======================================================
+ZDMA_HTRANS_IDLE   2'b00   no transfer
+ZDMA_HTRANS_NONSEQ 2'b10   first beat of a burst
+ZDMA_HTRANS_SEQ    2'b11   later beats
+ZDMA_HBURST_SINGLE 3'b000  one beat
+ZDMA_HBURST_INCR   3'b001  undefined-length incrementing
+ZDMA_HBURST_INCR4  3'b011  4 beats
+ZDMA_HBURST_INCR8  3'b101  8 beats
+ZDMA_HBURST_INCR16 3'b111  16 beats
+ZDMA_HSIZE_32      3'b010  word of 32 bits
+ZDMA_HSIZE_64      3'b011  word of 64 bits
 ZDMA_HPROT_DATA    4'b0011 data access, privileged, not bufferable, not cacheable
-ZDMA_HRESP_OKAY    1'b0
-ZDMA_HRESP_ERROR   1'b1
-ZDMA_ADDR_W        32    address width
-ZDMA_IDX_W         4     width of a requester index (winner, pointer, m_hmaster)
-ZDMA_HS_STATE_W    2     requester state width
-ZDMA_CTL_STATE_W   3     channel control state width
-ZDMA_MST_STATE_W   3     AHB master state width
-ZDMA_ARB_STATE_W   2     arbiter state width
-ZDMA_STATUS_W      3     status code width
-ZDMA_KB_BYTES      1024  the boundary no burst crosses
-================== ===== =======================================================
+ZDMA_HRESP_OKAY    1'b0    the response is OKAY
+ZDMA_HRESP_ERROR   1'b1    the response is ERROR
+ZDMA_ADDR_W        32      address width
+ZDMA_IDX_W         4       width of a requester index (winner, pointer, m_hmaster)
+ZDMA_HS_STATE_W    2       requester state width
+ZDMA_CTL_STATE_W   3       channel control state width
+ZDMA_MST_STATE_W   3       AHB master state width
+ZDMA_ARB_STATE_W   2       arbiter state width
+ZDMA_PHASE_W       3       width of the arbiter's divider phase (GATE_DIV up to 8)
+ZDMA_STATUS_W      3       status code width
+ZDMA_KB_BYTES      1024    the boundary no burst crosses
+================== ======= =======================================================
 
 Status codes (``status``; levels that hold until the next accepted start):
 
@@ -119,7 +120,7 @@ unit         encoding
 ============ ========================================================
 zdma_req_hs  IDLE 0, REQ 1, WAIT 2, OWN 3 (the documents' R_IDLE, R_REQ, R_WAIT, R_ACT)
 zdma_arb     IDLE 0, SAMPLE 1, GRANT 2 (the documents' A_IDLE, A_SAMPLE, A_GRANT)
-chan_ctl     IDLE is 0; other values are set in the RTL and listed in its file header
+chan_ctl     IDLE is 0, CHECK is 5; other values are set in the RTL and listed in its file header
 ahb_master   IDLE is 0; other values are set in the RTL and listed in its file header
 ============ ========================================================
 
@@ -134,9 +135,9 @@ port             dir width         meaning
 clk              in  1             clock, 50 MHz
 rst_n            in  1             synchronous reset, active low
 cg_en            in  1             clock gating of the arbiter on: step once every GATE_DIV cycles
-src_addr         in  NREQ*32       byte address of the first source word, sampled at start
-dst_addr         in  NREQ*32       byte address of the first destination word, sampled at start
-word_count       in  NREQ*COUNT_W  words to copy, sampled at start
+src_addr         in  NREQ*32       byte address of the first source word, registered at start
+dst_addr         in  NREQ*32       byte address of the first destination word, registered at start
+word_count       in  NREQ*COUNT_W  words to copy, registered at start
 start            in  NREQ          start a transfer; accepted when the channel is not busy
 abort            in  NREQ          stop the transfer (a one-cycle pulse is enough)
 done             out NREQ          level: the last transfer ended well, or was aborted
@@ -157,7 +158,7 @@ m_hready         in  1
 m_hresp          in  1
 hang             out 1             the hang condition held for HANG_CYC cycles
 hang_clear       in  1             release the frozen pins and re-arm
-frozen_state     out 9*NREQ+10     live state before a hang, held after it; map in :doc:`hang_monitor`
+frozen_state     out 9*NREQ+14     live state before a hang, held after it; map in :doc:`hang_monitor`
 ================ === ============= ===========================================================
 
 Ports of zdma_chan
@@ -197,6 +198,8 @@ own         in  NREQ  owners (registered requester state)
 gnt         out NREQ  grant pulses, one-hot or zero
 taken       out NREQ  request sampled and no longer cancellable
 step_en     out 1     the step enable of this cycle
+phase       out 3     divider phase, 0 to GATE_DIV-1 (always 0 at GATE_DIV 1); ``step_en`` is
+                      ``phase == 0``
 arb_state   out 2     IDLE, SAMPLE, GRANT
 winner      out 4     latched winner
 pointer     out 4     round-robin pointer

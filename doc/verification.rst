@@ -11,28 +11,31 @@ models, never from the design.
 Make targets
 ------------
 
-================== ======================================================================
-target             what it runs
-================== ======================================================================
-``make lint``      Verilator ``--lint-only -Wall`` and slang on each core and on zdma_top
-                   at the parameter corners; ``verible-verilog-format --verify`` on every
-                   RTL and checker file. Waivers in ``lint/waivers.vlt``, each with its reason
-``make test``      every C++ unit and top-level test (list in ``tests/cases/*.list``);
-                   prints ``N passed, N failed``; fails on a failure not in
-                   ``tests/known-failures.txt``
-``make elab``      Yosys ``read_slang`` of the whole design at the parameter corners; fails on
-                   a latch, a combinational loop, an undriven or a multiply driven net
-``make formal-arb`` ``!stuck`` with abc pdr and with k-induction at NREQ {1,4,16} x GATE_DIV
-                   {1,2,8}; cover(stuck) in its own run; covers of every state and branch and of
-                   ordinary activity
-``make formal-eqy`` eqy: the pair at NREQ 1, GATE_DIV 2 against the documents' fixed module
-``make formal-repro`` the documents' table reproduced on their own module
-``make formal-hang`` the hang monitor's bench
-``make formal-chan`` the channel's bench: zdma_chan behind zdma_arb at NREQ 1
-``make formal-top`` the subsystem's bench: zdma_top at NREQ 2, 4 and 16
-``make formal``    every bench in turn, their tables in one, a summary line per bench
-``make pnr``       the stock OpenROAD flow on each block (outside the per-landing CI)
-================== ======================================================================
+======================== ===================================================================
+target                   what it runs
+======================== ===================================================================
+``make lint``            Verilator ``--lint-only -Wall`` and slang on each core and on zdma_top
+                         at the parameter corners; ``verible-verilog-format --verify`` on every
+                         RTL and checker file. Waivers in ``lint/waivers.vlt``, each with its
+                         reason
+``make test``            every C++ unit and top-level test (list in ``tests/cases/*.list``);
+                         prints ``N passed, N failed``; fails on a failure not in
+                         ``tests/known-failures.txt``
+``make elab``            Yosys ``read_slang`` of the whole design at the parameter corners;
+                         fails on a latch, a combinational loop, an undriven or a multiply
+                         driven net
+``make formal-arb``      ``!stuck`` with abc pdr and with k-induction at NREQ {1,4,16} x
+                         GATE_DIV {1,2,8}; cover(stuck) in its own run; covers of every state
+                         and branch and of ordinary activity
+``make formal-eqy``      eqy: the pair at NREQ 1, GATE_DIV 2 against the documents' fixed module
+``make formal-repro``    the documents' table reproduced on their own module
+``make formal-hang``     the hang monitor's bench
+``make formal-chan``     the channel's bench: zdma_chan behind zdma_arb at NREQ 1
+``make formal-top``      the subsystem's bench: zdma_top at NREQ {1,4,16} x GATE_DIV {1,2,8} x
+                         HDATA_W {32,64}
+``make formal``          every bench in turn, their tables in one, a summary line per bench
+``make pnr``             the stock OpenROAD flow on each block (outside the per-landing CI)
+======================== ===================================================================
 
 Bound checkers
 --------------

@@ -27,6 +27,8 @@
 `define ZDMA_CTL_STATE_W 3
 `define ZDMA_MST_STATE_W 3
 `define ZDMA_ARB_STATE_W 2
+// The arbiter's divider phase, 0 to GATE_DIV-1 with GATE_DIV up to 8.
+`define ZDMA_PHASE_W 3
 `define ZDMA_STATUS_W 3
 `define ZDMA_KB_BYTES 1024
 
