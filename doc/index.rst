@@ -18,4 +18,6 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    results_formal_hang
    results_formal_chan
    results_flow
+   ahb_timeout
+   apb_bridge
    known_issues

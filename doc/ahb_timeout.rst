@@ -1,0 +1,155 @@
+Companion core: AHB-Lite timeout monitor (zdma_ahb_timeout)
+============================================================
+
+A slave that holds HREADYOUT low forever hangs the channel that owns the bus in OWN, and the hang
+monitor cannot see it, since the arbiter is not idle. zdma_ahb_timeout sits between the bus and
+one AHB-Lite slave. In normal operation it is transparent: address, control and write data pass to
+the slave and the slave's response passes back, with no added cycle. A data phase whose
+HREADYOUT stays low for TIMEOUT_CYC cycles is ended by the block itself with the two-cycle ERROR
+response; then the slave is blocked until it completes the abandoned transfer.
+
+The core is usable alone: file list ``rtl/zdma_ahb_timeout.f``, tests in ``tb/ahb_timeout/``,
+formal bench in ``formal/ahb_timeout/``, flow settings in ``flow/zdma_ahb_timeout/``. One clock
+``clk``, synchronous active-low reset ``rst_n``, as the first release.
+
+::
+
+            bus side (s_)                          slave side (m_)
+   master ---------------> +------------------+ ---------------> AHB-Lite
+   or bus   HSEL HADDR     | zdma_ahb_timeout |  HSEL HADDR       slave
+            HTRANS ...     |  response FSM    |  HTRANS ... HREADY
+          <--------------- |  wait counter    | <---------------
+            HREADYOUT      |  debug capture   |  HREADYOUT HRESP HRDATA
+            HRESP HRDATA   +------------------+
+                                 | timeout_flag, timeout_count, blocked,
+                                 | timeout_addr, timeout_write, timeout_master
+
+Parameters
+----------
+
+=========== ======= ========== ===========================================================
+name        default range      meaning
+=========== ======= ========== ===========================================================
+HDATA_W     32      32, 64     data width
+TIMEOUT_CYC 256     2 to 65535 wait cycles of one data phase before the block answers ERROR
+=========== ======= ========== ===========================================================
+
+Ports
+-----
+
+============== === ======= ==============================================================
+port           dir width   meaning
+============== === ======= ==============================================================
+clk, rst_n     in  1
+s_hsel         in  1       the bus selects this slave
+s_haddr        in  32
+s_htrans       in  2
+s_hwrite       in  1
+s_hsize        in  3
+s_hburst       in  3
+s_hprot        in  4
+s_hwdata       in  HDATA_W
+s_hmaster      in  4       master index of the address phase (for the debug capture)
+s_hready       in  1       HREADY of the bus (the block's own s_hreadyout when it is the
+                           only slave)
+s_hreadyout    out 1
+s_hresp        out 1
+s_hrdata       out HDATA_W
+m_hsel         out 1       to the slave
+m_haddr        out 32
+m_htrans       out 2
+m_hwrite       out 1
+m_hsize        out 3
+m_hburst       out 3
+m_hprot        out 4
+m_hwdata       out HDATA_W
+m_hready       out 1       HREADY to the slave
+m_hreadyout    in  1       from the slave
+m_hresp        in  1
+m_hrdata       in  HDATA_W
+blocked        out 1       the slave is blocked: not forwarded, transfers answered ERROR
+timeout_flag   out 1       sticky: a timeout happened since reset or the last clear
+timeout_clear  in  1       clears ``timeout_flag`` (the count and capture stay)
+timeout_count  out 8       timeouts since reset, saturating at 255
+timeout_addr   out 32      HADDR of the transfer that timed out last
+timeout_write  out 1       its HWRITE
+timeout_master out 4       its HMASTER
+============== === ======= ==============================================================
+
+Behaviour
+---------
+
+A transfer is *accepted* in a cycle with ``s_hsel``, ``s_htrans`` NONSEQ or SEQ and ``s_hready``
+high; its data phase runs from the next cycle until a cycle with the response's HREADYOUT high.
+At every accepted transfer the block records HADDR, HWRITE and HMASTER (for the capture).
+
+================= ==========================================================================
+state             behaviour
+================= ==========================================================================
+PASS              m_* = s_* and s_hreadyout, s_hresp, s_hrdata = the slave's; ``m_hready`` =
+                  ``s_hready``. In each data-phase cycle with ``m_hreadyout`` low the wait
+                  counter counts; when it has counted TIMEOUT_CYC such cycles, the next cycle
+                  is TO_ERR1.
+TO_ERR1           ``s_hreadyout`` 0, ``s_hresp`` ERROR: first cycle of the block's own ERROR.
+TO_ERR2           ``s_hreadyout`` 1, ``s_hresp`` ERROR: second cycle. Capture, count and flag
+                  are updated.
+BLOCKED           IDLE and BUSY cycles, and cycles that do not select the block, get OKAY with
+                  zero wait; a transfer accepted here is answered with the two-cycle ERROR
+                  (BLK_ERR1, BLK_ERR2) and never forwarded.
+BLK_ERR1/2        ``s_hreadyout`` 0 then 1, ``s_hresp`` ERROR.
+================= ==========================================================================
+
+Outside PASS the slave sees ``m_hsel`` 0, ``m_htrans`` IDLE, and ``m_hready`` = its own
+``m_hreadyout``, so the abandoned data phase goes on at the slave until the slave raises
+HREADYOUT; that response is dropped. The cycle after it, the slave is no longer pending. The block
+returns to PASS from BLOCKED, TO_ERR2 or BLK_ERR2 once the slave is not pending; a transfer
+accepted in the cycle the block leaves for PASS is forwarded. ``blocked`` is high while the slave
+is pending or the block is in any state other than PASS.
+
+A data phase thus lasts at most TIMEOUT_CYC + 2 cycles. The slave never sees an address phase
+outside PASS. A transfer accepted during TO_ERR2 (the bus's HREADY is high in that cycle) goes to
+the blocked slave and is answered with ERROR, or forwarded if the slave has recovered.
+
+Timeout of a read at TIMEOUT_CYC 3 (accepted in cycle a)::
+
+  cycle        a      a+1    a+2    a+3    a+4    a+5    a+6  ...  r      r+1
+  s_htrans     NONSEQ IDLE   IDLE   IDLE   IDLE   IDLE   IDLE      IDLE   NONSEQ
+  m_hreadyout  1      0      0      0      0      0      0         1      1
+  state        PASS   PASS   PASS   PASS   TO_E1  TO_E2  BLK       BLK    PASS
+  s_hreadyout  1      0      0      0      0      1      1         1      (slave)
+  s_hresp      OKAY   OKAY   OKAY   OKAY   ERROR  ERROR  OKAY      OKAY   (slave)
+  blocked      .      .      .      .      1      1      1         1      .
+
+The slave completes the abandoned read in cycle r (its response is dropped) and the transfer of
+cycle r+1 is forwarded.
+
+Status pins
+-----------
+
+All are registers reset to 0. ``timeout_flag`` is set in TO_ERR2 and cleared by
+``timeout_clear`` when no timeout is being set in the same cycle (a new timeout wins).
+``timeout_count`` adds one in TO_ERR2, up to 255. ``timeout_addr``, ``timeout_write`` and
+``timeout_master`` take the recorded values of the timed-out transfer in TO_ERR2.
+
+Timing
+------
+
+The pass-through is combinational (``s_*`` to ``m_*`` and back) through one 2:1 selection on the
+state register, so the block adds no cycle. At 50 MHz with 6 ns of port delay on each side this
+leaves 8 ns for the feed-through; every other output is a register.
+
+Verification
+------------
+
+- Formal bench (``make formal-ahb-timeout``): the bus side always sees a legal AHB-Lite response
+  (ERROR is two cycles, HREADYOUT low then high; OKAY with HREADYOUT high ends a data phase);
+  no data phase lasts more than TIMEOUT_CYC + 2 cycles; in PASS the outputs equal the slave's;
+  no address phase reaches the slave outside PASS; after recovery the block is in PASS; covers of
+  every state and of a timeout, a recovery and a normal transfer. The only assumptions: reset in
+  step 0 and the bus master's AHB-Lite rules (address held in wait states).
+- C++ tests (``tb/ahb_timeout/``): a slave model that hangs on chosen addresses for chosen
+  durations, random waits below and above the limit, reset in operation, random initial state,
+  against a reference model of the block written from this page.
+- System test: the block between ``zdma_top`` and the AHB slave model in a test wrapper in
+  ``tb/``: a channel that meets a hung slave ends with BUS_ERROR instead of hanging, and the other
+  channels finish their copies.
