@@ -20,4 +20,5 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    results_flow
    ahb_timeout
    apb_bridge
+   cg_ctl
    known_issues

@@ -1,0 +1,132 @@
+Companion core: clock-gating controller (zdma_cg_ctl)
+=====================================================
+
+The arbiter's ``cg_en`` models a clock enable that, on a chip, comes from a clock-gating
+controller. zdma_cg_ctl is that controller: it gates the clock of a downstream domain through an
+integrated clock gate, steps the domain down after a quiet spell, and wakes it on request without
+losing a request.
+
+The core is usable alone: file list ``rtl/zdma_cg_ctl.f``, tests in ``tb/cg_ctl/``, formal bench
+in ``formal/cg_ctl/``, flow settings in ``flow/zdma_cg_ctl/``. One clock ``clk`` in, synchronous
+active-low reset ``rst_n``; the gated clock ``gclk`` leaves through the clock-gate wrapper
+``zdma_clock_gate``, the only place where a clock is gated.
+
+::
+
+            activity (NACT)    wake (NWAKE)    force_on  idle_off  test_en
+                 |                  |              |         |        |
+             +---v------------------v--------------v---------v----+   |
+   clk ----->| zdma_cg_ctl                                        |   |
+             |  idle counter -> mode FSM (RUN, DIV, OFF)          |   |
+             |  DIV phase counter, wake hold                      |   |
+             |  gate_en_reg --------------------------------+     |   |
+             +----------------------------------------------|-----+   |
+                                                            v         v
+                                               +-------------------------+
+                                     clk ----->| zdma_clock_gate (ICG)   |---> gclk
+                                               +-------------------------+
+   outputs: gclk, gate_en, mode, running, cg_en, wake_pending
+
+Parameters
+----------
+
+======== ======= ========== ===========================================================
+name     default range      meaning
+======== ======= ========== ===========================================================
+NACT     1       1 to 16    activity inputs
+NWAKE    4       1 to 16    wake request inputs
+DIV      2       1 to 8     one gated pulse every DIV cycles in DIV mode (2 is the
+                            every-other-cycle gating of the arbiter's documents)
+IDLE_CYC 16      1 to 65535 quiet cycles in RUN before the step down
+======== ======= ========== ===========================================================
+
+Ports
+-----
+
+============ === ===== ==================================================================
+port         dir width meaning
+============ === ===== ==================================================================
+clk, rst_n   in  1
+activity     in  NACT  the domain is busy (any bit high restarts the idle count)
+wake         in  NWAKE wake requests from the ungated side, levels or pulses
+force_on     in  1     software force-on: RUN, no step down
+idle_off     in  1     step down to OFF (1) or to DIV (0)
+test_en      in  1     scan: the gated clock runs every cycle, whatever the mode
+gclk         out 1     gated clock of the domain
+gate_en      out 1     the registered enable the gate latches (high: a pulse this cycle)
+mode         out 2     RUN 0, DIV 1, OFF 2
+running      out 1     mode is RUN
+cg_en        out 1     mode is DIV: drives ``zdma_arb``'s ``cg_en``
+wake_pending out NWAKE requests held until the domain has seen them
+============ === ===== ==================================================================
+
+The clock gate
+--------------
+
+``zdma_clock_gate`` has ``clk``, ``enable``, ``test_enable`` and ``gclk``. Its simulation model
+is a latch that is transparent while ``clk`` is low, holding ``enable || test_enable``, and an
+AND of ``clk`` with the latch, the integrated clock gate of every standard-cell library. For
+synthesis the wrapper instantiates the sky130hd scan clock-gate cell
+(``sky130_fd_sc_hd__sdlclkp``); the choice is made inside the wrapper only, by the macro
+``ZDMA_SKY130_ICG`` that the flow settings define. ``gate_en`` is a register on ``clk``: it changes
+just after a rising edge, while the latch is closed, so ``gclk`` never glitches and each pulse is
+a full high phase of ``clk``.
+
+Modes and pulses
+----------------
+
+A *pulse* is a cycle with ``gate_en`` high: the latch passes it while ``clk`` is low, and the
+rising edge of ``clk`` that ends the cycle appears on ``gclk``, so the domain's registers sample the
+values of that cycle. A DIV *period* is DIV cycles: a phase counter runs 0 to DIV-1 in DIV mode
+and ``gate_en`` is high in phase 0.
+
+====== ============================== ===================================================
+mode   ``gate_en``                    leaves
+====== ============================== ===================================================
+RUN    1 every cycle                  to DIV or OFF (``idle_off``) after IDLE_CYC cycles
+                                      with no activity, no wake pending and no force_on
+DIV    1 in phase 0 of each period    to RUN on a wake, force_on or activity, at the end
+                                      of the period (phase DIV-1); to OFF never directly
+OFF    0                              to RUN on a wake, force_on or activity, in the next
+                                      cycle
+====== ============================== ===================================================
+
+Mode changes take effect only at a pulse boundary: from DIV only after the last cycle of a
+period, so no period is shortened and no pulse doubled. With ``test_en`` high, ``gclk`` runs every
+cycle; the mode machine goes on as without it. At DIV 1 the DIV mode is RUN with a different
+``cg_en``.
+
+Wake-on-request
+---------------
+
+``wake_pending[i]`` is set in the cycle after ``wake[i]`` is high, and cleared in the cycle after
+the first pulse in which it is set, unless ``wake[i]`` is high again in that pulse: the domain has
+seen it on a gated edge. The mode machine reads ``wake`` itself as well as ``wake_pending``, so a
+wake acts from the cycle it arrives. While any bit is pending the mode is RUN or on its way to it,
+and RUN does not step down, so no request is lost while the domain is gated.
+
+Wake latency, from a cycle w with ``wake`` high to the first cycle in RUN (a pulse every cycle):
+
+=================== ===================================
+mode in cycle w     cycles to RUN
+=================== ===================================
+RUN                 0
+OFF                 1
+DIV                 at most DIV (at phase DIV-1: 1)
+=================== ===================================
+
+So **L_WAKE = max(1, DIV)**, reached from DIV with the wake in phase 0.
+
+Verification
+------------
+
+- Formal bench (``make formal-cg-ctl``): ``gate_en`` changes only at a pulse boundary and the
+  gate model holds it through the high phase (no glitch, no short pulse); the wake latency bound;
+  no lost request (a pending request sees a pulse before it is cleared); legal mode transitions;
+  ``test_en`` wins; covers of every state and branch and of gate off, wake, DIV pulses.
+- C++ tests (``tb/cg_ctl/``) with the behavioural gate: every mode and transition, a wake in each
+  phase of the DIV period, a wake during the idle countdown, ``test_en``, reset in operation,
+  random initial state; the pulses of ``gclk`` counted and checked against a reference model.
+- System test: the controller joined to ``zdma_top`` in a test wrapper in ``tb/``: its ``cg_en``
+  drives the arbiter, the channels' requests are its wake requests, and the copies, aborts and
+  latency bounds of the first release hold with the gating switched by the controller.
