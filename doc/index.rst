@@ -21,4 +21,5 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    ahb_timeout
    apb_bridge
    cg_ctl
+   trace
    known_issues

@@ -1,0 +1,131 @@
+Companion core: trigger-and-capture trace buffer (zdma_trace)
+=============================================================
+
+A post-silicon debug core for the hang this product is about: it records a probe vector (on a
+chip, the handshake signals) around a trigger, so that the cycles before a hang can be read out
+over the register bus. Storage is store-on-change: an entry holds a sample and the cycles since
+the previous entry, so a long wait takes one entry.
+
+The core is usable alone: file list ``rtl/zdma_trace.f``, tests in ``tb/trace/``, formal bench in
+``formal/trace/``, flow settings in ``flow/zdma_trace/``. One clock ``clk``, synchronous
+active-low reset ``rst_n``. Configuration and readout go through an APB4 slave, so the core sits
+behind ``zdma_apb_bridge``.
+
+::
+
+   probe (WIDTH) --+--> trigger logic: mask/match, edge mask, ext_trig, AND/OR --+
+                   |                                                              v
+                   +--> change detect --> entry = {sample, delta, mark} --> capture FSM
+   ext_trig -----------------------------------------------------------> IDLE ARMED
+                                                                         TRIGGERED DONE
+                                              +-------------------+          |
+                                              | zdma_trace_ram    | <--------+ write port
+   APB4 slave (s_) <--> registers <---------- | DEPTH x ENTRY_W   |   read port (readout)
+                                              +-------------------+
+
+Parameters
+----------
+
+======= ======= ================= =====================================================
+name    default range             meaning
+======= ======= ================= =====================================================
+WIDTH   32      1 to 32           probe bits
+DEPTH   64      4 to 1024, 2^k    entries of the trace RAM
+DELTA_W 16      4 to 16           bits of an entry's cycle count (saturating)
+======= ======= ================= =====================================================
+
+An entry is ENTRY_W = WIDTH + DELTA_W + 1 bits: the sample, ``delta`` (cycles since the previous
+stored entry, saturating at 2^DELTA_W - 1) and ``mark`` (the trigger entry).
+
+Ports
+-----
+
+=========== === ===== ===================================================================
+port        dir width meaning
+=========== === ===== ===================================================================
+clk, rst_n  in  1
+probe       in  WIDTH sampled every cycle
+ext_trig    in  1     external trigger (for ``hang``)
+s_psel      in  1     APB4 slave
+s_penable   in  1
+s_paddr     in  12    byte address within the core's 4 KB
+s_pwrite    in  1
+s_pwdata    in  32
+s_pstrb     in  4     writes with a strobe other than 4'b1111 are answered with PSLVERR
+s_pprot     in  3     not used
+s_prdata    out 32
+s_pready    out 1
+s_pslverr   out 1
+state       out 2     IDLE 0, ARMED 1, TRIGGERED 2, DONE 3 (also in STATUS)
+=========== === ===== ===================================================================
+
+Registers
+---------
+
+=========== ====== === =========================================================================
+name        offset acc content
+=========== ====== === =========================================================================
+CTRL        0x000  RW  bit 0 ``arm`` (write 1: arm, from any state), bit 1 ``disarm`` (write 1:
+                       to IDLE), reads 0; bits 4..6 ``en_match``, ``en_edge``, ``en_ext``; bit 8
+                       ``combine_and`` (1: every enabled source at once; 0: any)
+MASK        0x004  RW  bits compared by the match
+MATCH       0x008  RW  the value to match
+EDGE        0x00C  RW  bits whose change is a trigger
+PRE         0x010  RW  entries kept before the trigger entry, 0 to DEPTH-2
+POST        0x014  RW  entries kept after the trigger entry, 0 to DEPTH-1-PRE
+STATUS      0x018  RO  bits 1..0 state; bit 4 overflow (a delta saturated); bits 31..16
+                       entries kept
+TRIG_POS    0x01C  RO  index of the trigger entry in the readout, and the trigger's cycle stamp
+                       in bits 31..16 (cycles from arming, saturating)
+ENTRY_LO    0x800  RO  entry i at 0x800 + 8i: the sample
+ENTRY_HI    0x804  RO  entry i at 0x804 + 8i: bits DELTA_W-1..0 ``delta``, bit 31 ``mark``
+=========== ====== === =========================================================================
+
+The readout window holds DEPTH entries in capture order, oldest first: index 0 is the oldest
+entry kept. It reads through the RAM's read port with one wait state (PREADY low in the first
+ACCESS cycle). Writes to a read-only register, an address outside the map, or a PRE/POST pair that
+does not fit are answered with PSLVERR and change nothing. Configuration written while not IDLE or
+DONE is answered with PSLVERR, except CTRL's ``disarm``.
+
+States
+------
+
+========== ==================================================== =====================
+state      in each cycle                                        next
+========== ==================================================== =====================
+IDLE       nothing stored                                       ARMED on ``arm``
+ARMED      store-on-change into a ring of PRE + 1 entries       TRIGGERED on trigger
+                                                                IDLE on ``disarm``
+TRIGGERED  the trigger sample is stored (marked), then          DONE when POST entries
+           store-on-change                                      follow the trigger
+                                                                IDLE on ``disarm``
+DONE       nothing stored; readout                              ARMED on ``arm``
+                                                                IDLE on ``disarm``
+========== ==================================================== =====================
+
+The trigger of a cycle: ``match = ((probe ^ MATCH) & MASK) == 0``, ``edge = ((probe ^ previous
+probe) & EDGE) != 0``, ``ext = ext_trig``; with the enabled sources, ``trigger`` is their AND
+(``combine_and``) or their OR; no enabled source never triggers. Only ARMED looks at it, and not
+in the first armed cycle (there is no previous probe yet).
+
+An entry is stored in a cycle of ARMED or TRIGGERED when the probe differs from the last stored
+sample, in the first armed cycle, and in the trigger cycle (marked). ``delta`` of an entry counts
+the cycles from the previous stored entry (1 for changes in consecutive cycles; 0 for the first
+entry); it saturates at 2^DELTA_W - 1 and sets STATUS's overflow. With PRE = p, at most p entries
+before the trigger entry are kept (the oldest are overwritten in the ring), and exactly POST
+entries after it, then DONE: no RAM write after DONE. A DEPTH-entry RAM holds them all.
+
+Verification
+------------
+
+- Formal bench (``make formal-trace``): the APB register rules (PREADY and PSLVERR only in ACCESS,
+  read data stable), the state machine, no RAM write after DONE, the trigger entry's index, the
+  number of entries kept before (at most PRE) and after (exactly POST) the trigger; covers of every
+  state and branch and of a trigger taken, a window filled, a readout.
+- C++ tests (``tb/trace/``): an APB master driver and a reference model of the capture written from
+  this page; every trigger kind, windows at both ends of their range, a delta that saturates,
+  reset in operation, random initial state.
+- System test: a test wrapper in ``tb/`` probes ``zdma_top``'s requester states, arbiter state,
+  pending bits and step enable, with ``hang`` as the external trigger, runs the planted-bug hang (a
+  deliberate test bug in a copy of ``zdma_req_hs``), reads the trace out and checks that it shows
+  the abort in the enable-low cycle before the hang.
