@@ -28,6 +28,7 @@ include formal/hang_mon/rules.mk
 include formal/chan/rules.mk
 include formal/top/rules.mk
 include flow/rules.mk
+include tb/gls/rules.mk
 
 test-bins: $(TEST_BINS)
 
