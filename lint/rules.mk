@@ -27,9 +27,9 @@ LINT_PARAMS_zdma_arb := NREQ GATE_DIV
 LINT_CORNERS_zdma_arb := 1-1 1-8 4-2 16-1 16-8
 LINT_PARAMS_zdma_chan := HDATA_W BURST_MAX COUNT_W
 LINT_CORNERS_zdma_chan := 32-1-16 32-16-1 64-1-1 64-16-16
-# STATE_W is 9*NREQ+10, the width zdma_top gives the monitor.
+# STATE_W is 9*NREQ+14, the width zdma_top gives the monitor.
 LINT_PARAMS_zdma_hang_mon := NREQ STATE_W HANG_CYC
-LINT_CORNERS_zdma_hang_mon := 1-19-1 4-46-64 16-154-1 16-154-64
+LINT_CORNERS_zdma_hang_mon := 1-23-1 4-50-64 16-158-1 16-158-64
 LINT_PARAMS_zdma_top := NREQ GATE_DIV HDATA_W BURST_MAX HANG_CYC COUNT_W
 LINT_CORNERS_zdma_top := 1-1-64-1-1-16 1-8-32-16-64-1 4-2-32-16-64-16 16-8-64-16-64-16 \
   16-1-32-1-1-8

@@ -16,6 +16,7 @@ module zdma_arb #(
     output wire [             NREQ-1:0] gnt,
     output wire [             NREQ-1:0] taken,
     output wire                         step_en,
+    output wire [    `ZDMA_PHASE_W-1:0] phase,
     output wire [`ZDMA_ARB_STATE_W-1:0] arb_state,
     output wire [      `ZDMA_IDX_W-1:0] winner,
     output wire [      `ZDMA_IDX_W-1:0] pointer,
@@ -47,7 +48,14 @@ module zdma_arb #(
   reg  [      `ZDMA_IDX_W-1:0] pointer_next;
   reg  [             NREQ-1:0] pending_reg;
   reg  [             NREQ-1:0] pending_next;
-  wire [          PHASE_W-1:0] phase;
+  wire [          PHASE_W-1:0] phase_cnt;
+
+  // The phase on the pins, zero-extended to the agreed width.
+  reg  [    `ZDMA_PHASE_W-1:0] phase_out;
+  always @* begin
+    phase_out = {`ZDMA_PHASE_W{1'b0}};
+    phase_out[PHASE_W-1:0] = phase_cnt;
+  end
 
   // Step enable: high once every GATE_DIV cycles while cg_en is high, every cycle while it is low.
   generate
@@ -63,15 +71,16 @@ module zdma_arb #(
         if (!rst_n) phase_reg <= {PHASE_W{1'b0}};
         else phase_reg <= phase_next;
       end
-      assign phase = phase_reg;
+      assign phase_cnt = phase_reg;
     end else begin : g_no_phase
       // At GATE_DIV 1 every cycle is enabled and cg_en has no effect.
       (* unused *) wire unused_cg_en = cg_en;
-      assign phase = {PHASE_W{1'b0}};
+      assign phase_cnt = {PHASE_W{1'b0}};
     end
   endgenerate
 
-  assign step_en   = (phase == {PHASE_W{1'b0}});
+  assign step_en   = (phase_cnt == {PHASE_W{1'b0}});
+  assign phase     = phase_out;
   assign arb_state = state_reg;
   assign winner    = winner_reg;
   assign pointer   = pointer_reg;

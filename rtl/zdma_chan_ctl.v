@@ -1,7 +1,8 @@
-// zdma_chan_ctl: transfer control of one DMA channel: start validation, chunk plan, read and
-// write tenures per chunk, abort and error endings, and the status levels.
+// zdma_chan_ctl: transfer control of one DMA channel: registered start command and its
+// validation, chunk plan, read and write tenures per chunk, abort and error endings, status.
 // States: IDLE 0, RD_REQ 1 (read tenure asked for), RD_BURST 2 (read tenure owns the bus),
-// WR_REQ 3 (write tenure asked for), WR_BURST 4 (write tenure owns the bus).
+// WR_REQ 3 (write tenure asked for), WR_BURST 4 (write tenure owns the bus), CHECK 5 (the
+// registered command is validated).
 `include "zdma_defs.vh"
 module zdma_chan_ctl #(
     parameter HDATA_W   = 32,
@@ -41,6 +42,7 @@ module zdma_chan_ctl #(
   localparam [`ZDMA_CTL_STATE_W-1:0] CTL_RD_BURST = 3'd2;
   localparam [`ZDMA_CTL_STATE_W-1:0] CTL_WR_REQ = 3'd3;
   localparam [`ZDMA_CTL_STATE_W-1:0] CTL_WR_BURST = 3'd4;
+  localparam [`ZDMA_CTL_STATE_W-1:0] CTL_CHECK = 3'd5;
 
   // Word size in bytes as a shift, and the words from a word-aligned address to the next 1 KB.
   localparam WB_SHIFT = (HDATA_W == 64) ? 3 : 2;
@@ -94,19 +96,23 @@ module zdma_chan_ctl #(
   // No request in any cycle with an abort, so an abort between tenures makes none.
   assign need          = in_request && !abort_active;
 
-  // Start validation, in the order of the specification's table.
+  // The command is registered at an accepted start (src, dst and left hold it in CHECK) and
+  // validated from those registers, so the pins see no logic beyond the load multiplexers and
+  // the 33-bit range adders sit between registers. The order is the specification's table.
+  wire start_accept = start && !busy;
   reg [RANGE_W-1:0] count_bytes;
   always @* begin
     count_bytes = {RANGE_W{1'b0}};
-    count_bytes[COUNT_W+WB_SHIFT-1:WB_SHIFT] = word_count;
+    count_bytes[COUNT_W+WB_SHIFT-1:WB_SHIFT] = left_reg;
   end
-  wire [RANGE_W-1:0] src_end = {1'b0, src_addr} + count_bytes;
-  wire [RANGE_W-1:0] dst_end = {1'b0, dst_addr} + count_bytes;
-  wire start_accept = start && !busy;
-  wire start_misaligned = (src_addr[WB_SHIFT-1:0] != {WB_SHIFT{1'b0}}) ||
-                          (dst_addr[WB_SHIFT-1:0] != {WB_SHIFT{1'b0}});
-  wire start_zero = (word_count == {COUNT_W{1'b0}});
-  wire start_range = (src_end > RANGE_LIMIT) || (dst_end > RANGE_LIMIT);
+  wire [RANGE_W-1:0] src_end = {1'b0, src_reg} + count_bytes;
+  wire [RANGE_W-1:0] dst_end = {1'b0, dst_reg} + count_bytes;
+  wire check_misaligned = (src_reg[WB_SHIFT-1:0] != {WB_SHIFT{1'b0}}) ||
+                          (dst_reg[WB_SHIFT-1:0] != {WB_SHIFT{1'b0}});
+  wire check_zero = (left_reg == {COUNT_W{1'b0}});
+  wire check_range = (src_end > RANGE_LIMIT) || (dst_end > RANGE_LIMIT);
+  // An abort in the start cycle is held in abort_seen_reg, one in CHECK is on the pin.
+  wire check_fail = check_misaligned || check_zero || check_range || abort_active;
 
   // Chunk plan: N = min(left, BURST_MAX, words to the next 1 KB of src, of dst).
   reg [PLAN_W-1:0] left_ext;
@@ -171,33 +177,20 @@ module zdma_chan_ctl #(
       CTL_IDLE: begin
         abort_seen_next = 1'b0;
         if (start_accept) begin
-          start_ignored_next = 1'b0;
           src_next           = src_addr;
           dst_next           = dst_addr;
           left_next          = word_count;
-          if (start_misaligned) begin
-            done_next   = 1'b0;
-            error_next  = 1'b1;
-            status_next = `ZDMA_ST_MISALIGNED;
-          end else if (start_zero) begin
-            done_next   = 1'b1;
-            error_next  = 1'b0;
-            status_next = `ZDMA_ST_ZERO;
-          end else if (start_range) begin
-            done_next   = 1'b0;
-            error_next  = 1'b1;
-            status_next = `ZDMA_ST_RANGE;
-          end else if (abort) begin
-            done_next   = 1'b1;
-            error_next  = 1'b0;
-            status_next = `ZDMA_ST_ABORTED;
-          end else begin
-            done_next   = 1'b0;
-            error_next  = 1'b0;
-            status_next = `ZDMA_ST_NONE;
-            state_next  = CTL_RD_REQ;
-          end
+          abort_seen_next    = abort;
+          done_next          = 1'b0;
+          error_next         = 1'b0;
+          status_next        = `ZDMA_ST_NONE;
+          start_ignored_next = 1'b0;
+          state_next         = CTL_CHECK;
         end
+      end
+      CTL_CHECK: begin
+        if (check_fail) state_next = CTL_IDLE;
+        else state_next = CTL_RD_REQ;
       end
       CTL_RD_REQ, CTL_WR_REQ: begin
         if (cancel_end) begin
@@ -224,10 +217,29 @@ module zdma_chan_ctl #(
       default: state_next = CTL_IDLE;
     endcase
 
-    // Endings of a running transfer; BUS_ERROR wins over ABORTED, ABORTED over OK.
+    // Endings: the validation endings in CHECK, then those of a running transfer, where
+    // BUS_ERROR wins over ABORTED and ABORTED over OK.
     if (busy && (state_next == CTL_IDLE)) begin
       abort_seen_next = 1'b0;
-      if (tenure_end && bus_error) begin
+      if (state_reg == CTL_CHECK) begin
+        if (check_misaligned) begin
+          done_next   = 1'b0;
+          error_next  = 1'b1;
+          status_next = `ZDMA_ST_MISALIGNED;
+        end else if (check_zero) begin
+          done_next   = 1'b1;
+          error_next  = 1'b0;
+          status_next = `ZDMA_ST_ZERO;
+        end else if (check_range) begin
+          done_next   = 1'b0;
+          error_next  = 1'b1;
+          status_next = `ZDMA_ST_RANGE;
+        end else begin
+          done_next   = 1'b1;
+          error_next  = 1'b0;
+          status_next = `ZDMA_ST_ABORTED;
+        end
+      end else if (tenure_end && bus_error) begin
         done_next   = 1'b0;
         error_next  = 1'b1;
         status_next = `ZDMA_ST_BUS_ERROR;

@@ -36,7 +36,7 @@ module zdma_top #(
     input  wire                           m_hresp,
     output wire                           hang,
     input  wire                           hang_clear,
-    output wire [          9*NREQ+10-1:0] frozen_state
+    output wire [          9*NREQ+14-1:0] frozen_state
 );
 
   // Parameter ranges: an illegal value instantiates a module that does not exist.
@@ -61,8 +61,9 @@ module zdma_top #(
     end
   endgenerate
 
-  // Frozen pins: per channel 8 bits of state, then arbiter state, winner, pointer, pending.
-  localparam STATE_W = 9 * NREQ + 10;
+  // Frozen pins: per channel 8 bits of state, then arbiter state, winner, pointer, pending,
+  // the divider phase and the step enable.
+  localparam STATE_W = 9 * NREQ + 14;
   localparam ARB_BASE = 8 * NREQ;
 
   // Per-channel vectors, channel i at [i*W +: W].
@@ -85,6 +86,7 @@ module zdma_top #(
   wire [                  NREQ-1:0] arb_gnt;
   wire [                  NREQ-1:0] arb_taken;
   wire                              arb_step_en;
+  wire [         `ZDMA_PHASE_W-1:0] arb_phase;
   wire [     `ZDMA_ARB_STATE_W-1:0] arb_state;
   wire [           `ZDMA_IDX_W-1:0] arb_winner;
   wire [           `ZDMA_IDX_W-1:0] arb_pointer;
@@ -93,10 +95,8 @@ module zdma_top #(
 
   wire [               STATE_W-1:0] hang_state;
 
-  // The step enable is kept for checkers and HPROT comes from the multiplexer's constant; these
-  // sinks mark both as read on purpose (by name for Verilator, by attribute for slang).
-  (* unused *)
-  wire                              unused_arb_step_en = arb_step_en;
+  // HPROT comes from the multiplexer's constant; this sink marks the channels' copies as read on
+  // purpose (by name for Verilator, by attribute for slang).
   (* unused *)
   wire [                NREQ*4-1:0] unused_chan_hprot = chan_hprot;
 
@@ -152,6 +152,8 @@ module zdma_top #(
   assign hang_state[ARB_BASE+2+:4] = arb_winner;
   assign hang_state[ARB_BASE+6+:4] = arb_pointer;
   assign hang_state[ARB_BASE+10+:NREQ] = arb_pending;
+  assign hang_state[ARB_BASE+10+NREQ+:`ZDMA_PHASE_W] = arb_phase;
+  assign hang_state[ARB_BASE+13+NREQ] = arb_step_en;
 
   zdma_arb #(
       .NREQ    (NREQ),
@@ -166,6 +168,7 @@ module zdma_top #(
       .gnt      (arb_gnt),
       .taken    (arb_taken),
       .step_en  (arb_step_en),
+      .phase    (arb_phase),
       .arb_state(arb_state),
       .winner   (arb_winner),
       .pointer  (arb_pointer),

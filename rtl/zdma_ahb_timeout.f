@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/zdma_ahb_timeout.v
