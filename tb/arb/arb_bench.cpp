@@ -39,6 +39,9 @@ ArbBench::ArbBench(int argc, char** argv, const std::string& name, unsigned burs
       figures_{TB_NREQ, TB_GATE_DIV, burst_max},
       mask_(TB_NREQ >= 32 ? ~0u : ((1u << TB_NREQ) - 1u)),
       req_cycle_(TB_NREQ, -1),
+      abort_cycle_(TB_NREQ, -1),
+      abort_state_(TB_NREQ, HS_IDLE),
+      abort_own_(TB_NREQ, 0),
       wait_run_(TB_NREQ, 0),
       own_run_(TB_NREQ, 0) {
   // Random initial state comes from +verilator+rand+reset+2 +verilator+seed+N.
@@ -73,6 +76,7 @@ PairSignals ArbBench::read_dut() const {
   PairSignals sig;
   const uint32_t hs_mask = (2 * nreq() >= 32) ? ~0u : ((1u << (2 * nreq())) - 1u);
   sig.step_en = top_->step_en & 1u;
+  sig.phase = top_->phase & 7u;
   sig.arb_state = top_->arb_state & 3u;
   sig.winner = top_->winner & 15u;
   sig.pointer = top_->pointer & 15u;
@@ -123,6 +127,7 @@ CycleRecord ArbBench::cycle(const PairInputs& raw) {
     if (comparing_) ++coverage.resets_in_operation;
     comparing_ = true;
     std::fill(req_cycle_.begin(), req_cycle_.end(), -1);
+    std::fill(abort_cycle_.begin(), abort_cycle_.end(), -1);
     std::fill(wait_run_.begin(), wait_run_.end(), 0);
     std::fill(own_run_.begin(), own_run_.end(), 0);
     cg_steady_since_ = kLongAgo;
@@ -150,6 +155,8 @@ void ArbBench::compare(const PairSignals& dut, const PairSignals& ref) {
   const Field fields[] = {
       {"step_en", dut.step_en, ref.step_en,
        "Step enable: step_en = (phase == 0); next phase = cg_en ? phase + 1 wrapping : 0"},
+      {"phase", dut.phase, ref.phase,
+       "Step enable: the divider phase, 0 in enabled cycles and always 0 at GATE_DIV 1"},
       {"arb_state", dut.arb_state, ref.arb_state,
        "Arbiter gated-side table: IDLE->SAMPLE on any pending, SAMPLE->GRANT, GRANT->IDLE when "
        "own = 0, only with step_en"},
@@ -212,21 +219,21 @@ void ArbBench::bookkeeping(const PairInputs& in, const PairSignals& sig) {
       ++coverage.cg_en_falls_by_phase[phase];
     }
   }
-  // The current owner was granted at most T cycles before the request; with cg_en high from one
-  // divider period before that, its grant lies on the divider grid the bound assumes.
+  // L_RG needs only every tenure in the wait within T: the last OWN cycle past T before the
+  // REQ. The steady figure also needs cg_en high from T + D cycles before the REQ (the current
+  // owner's grant, at most T before it, then lies on the divider grid).
   const int64_t margin = figures_.tenure() + gate_div();
   for (unsigned idx = 0; idx < nreq(); ++idx) {
     const unsigned hs = sig.hs(idx);
     if (hs == HS_REQ) req_cycle_[idx] = cycle_now;
     if (bit(sig.grant_take, idx)) {
-      GrantRecord grant{now_, idx, -1, false};
+      GrantRecord grant{now_, idx, -1, false, false};
       if (req_cycle_[idx] >= 0) {
         const int64_t start = req_cycle_[idx];
         grant.latency = cycle_now - start;
-        const bool tenures_ok = tenure_ok_since_ <= start - margin;
-        grant.bound_applies = tenures_ok && cg_steady_since_ <= start - margin;
-        if (tenures_ok && cg_steady_since_ <= start)
-          worst_latency_loose = std::max(worst_latency_loose, grant.latency);
+        grant.bound_applies = tenure_ok_since_ <= start;
+        grant.steady_applies = tenure_ok_since_ <= start - margin &&
+                               cg_steady_since_ <= start - margin;
         if (grant.bound_applies) {
           worst_latency_checked = std::max(worst_latency_checked, grant.latency);
           if (grant.latency > static_cast<int64_t>(figures_.request_to_grant()))
@@ -234,12 +241,46 @@ void ArbBench::bookkeeping(const PairInputs& in, const PairSignals& sig) {
                  " of requester " + std::to_string(idx) + " exceeds L_RG = " +
                  std::to_string(figures_.request_to_grant()));
         }
+        if (grant.steady_applies) {
+          worst_latency_steady = std::max(worst_latency_steady, grant.latency);
+          if (grant.latency > static_cast<int64_t>(figures_.steady_request_to_grant()))
+            fail("request-to-grant latency " + std::to_string(grant.latency) +
+                 " of requester " + std::to_string(idx) + " with cg_en held high exceeds " +
+                 std::to_string(figures_.steady_request_to_grant()));
+        }
       }
       req_cycle_[idx] = -1;
       grants.push_back(grant);
       ++coverage.grants_taken;
     } else if (bit(sig.gnt, idx)) {
       ++coverage.grants_dropped;
+    }
+    // Abort-to-idle: from the first abort of a busy requester to its first IDLE cycle. L_AI
+    // assumes a channel that acts on the abort: a grant taken after it is handed back in one OWN
+    // cycle, and a burst it cuts ends within two (zero-wait slave).
+    if (abort_cycle_[idx] >= 0) {
+      if (hs == HS_IDLE) {
+        const int64_t start = abort_cycle_[idx];
+        const unsigned own_limit = abort_state_[idx] == HS_OWN ? 2 : 1;
+        AbortRecord record{static_cast<uint64_t>(start), idx, abort_state_[idx],
+                           cycle_now - start,
+                           tenure_ok_since_ <= start && abort_own_[idx] <= own_limit};
+        if (record.bound_applies) {
+          worst_abort_checked = std::max(worst_abort_checked, record.latency);
+          if (record.latency > static_cast<int64_t>(figures_.abort_to_idle()))
+            fail("abort-to-idle latency " + std::to_string(record.latency) + " of requester " +
+                 std::to_string(idx) + " exceeds L_AI = " +
+                 std::to_string(figures_.abort_to_idle()));
+        }
+        aborts.push_back(record);
+        abort_cycle_[idx] = -1;
+      } else if (hs == HS_OWN) {
+        ++abort_own_[idx];
+      }
+    } else if (bit(in.abort, idx) && hs != HS_IDLE) {
+      abort_cycle_[idx] = cycle_now;
+      abort_state_[idx] = hs;
+      abort_own_[idx] = hs == HS_OWN ? 1 : 0;
     }
     if (bit(sig.cancel, idx)) {
       if (hs == HS_WAIT) {
@@ -275,7 +316,8 @@ void ArbBench::bookkeeping(const PairInputs& in, const PairSignals& sig) {
 
 void ArbBench::print_trace() const {
   std::printf("cycle trace (last %zu cycles; D = DUT, M = model):\n", trace_.size());
-  std::printf("%8s rst cg need abrt bend | src en st wn pt pend take  gnt  own  req canc gtak hs\n",
+  std::printf("%8s rst cg need abrt bend | src en ph st wn pt pend take  gnt  own  req canc gtak "
+              "hs\n",
               "cycle");
   for (const CycleRecord& rec : trace_) {
     for (int side = 0; side < 2; ++side) {
@@ -292,9 +334,9 @@ void ArbBench::print_trace() const {
       } else {
         std::printf("%8s %21s |", "", "");
       }
-      std::printf(" %3c %2u %2u %2x %2x %04x %04x %04x %04x %04x %04x %04x %s\n",
-                  side == 0 ? 'D' : 'M', sig.step_en, sig.arb_state, sig.winner, sig.pointer,
-                  sig.pending, sig.taken, sig.gnt, sig.own, sig.req, sig.cancel, sig.grant_take,
+      std::printf(" %3c %2u %2u %2u %2x %2x %04x %04x %04x %04x %04x %04x %04x %s\n",
+                  side == 0 ? 'D' : 'M', sig.step_en, sig.phase, sig.arb_state, sig.winner,
+                  sig.pointer, sig.pending, sig.taken, sig.gnt, sig.own, sig.req, sig.cancel, sig.grant_take,
                   hs.c_str());
     }
   }

@@ -16,34 +16,55 @@
 class VerilatedContext;
 class Vzdma_arb_pair;
 
-// Figures of the specification's section "Latency", for a zero-wait slave and cg_en high. Inline
-// so that the state-space search checks the very formulas the lockstep bench asserts.
+// Figures of the specification's section "Latency", in cycles, written from its derivation and
+// independent of the RTL and of the bound checkers. Inline so that the state-space search checks
+// the very formulas the lockstep bench asserts. The bounds hold for every pattern of cg_en; the
+// steady_ figures are the tighter ones with cg_en held high since T + D cycles before the event.
 struct LatencyFigures {
   unsigned nreq;
   unsigned gate_div;
   unsigned burst_max;
-  // T: the longest tenure, B beats and the last data phase.
-  unsigned tenure() const { return burst_max + 1; }
-  // P = D * max(3, ceil((B + 2) / D)): the longest arbitration round.
-  unsigned round() const {
-    const unsigned span = (burst_max + 2 + gate_div - 1) / gate_div;
-    return gate_div * (span > 3 ? span : 3);
+  unsigned wait_states = 0;  // W: wait states in one tenure
+  static unsigned larger(unsigned first, unsigned second) {
+    return first > second ? first : second;
   }
-  // The first round F waits for a previous owner granted D before another requester's sample
-  // (P - D) only where a third channel can be that owner and still ask again in time: N >= 4, or
-  // N = 3 with D >= 2. Elsewhere it is an idle arbiter's sample, grant and pulse (3D).
+  // T = B + 1 + W: the longest tenure, B beats, the last data phase and the wait states.
+  unsigned tenure() const { return burst_max + 1 + wait_states; }
+  // The first round waits for a third channel's tenure only where that channel can ask again in
+  // time for its own turn: N >= 4, or N = 3 with D >= 2. Elsewhere it is an idle arbiter's
+  // sample, GRANT and grant pulse.
   bool first_round_waits_for_owner() const { return nreq >= 4 || (nreq == 3 && gate_div >= 2); }
+
+  // P = max(3D, T + D): sample, GRANT and pulse, or the release at g + T + 1 missed by an enabled
+  // cycle at g + T, the next one D later.
+  unsigned round() const { return larger(3 * gate_div, tenure() + gate_div); }
+  // F = max(3D, T + D - 1): the other requester sampled in the cycle after the previous grant.
   unsigned first_round() const {
-    const unsigned idle = 3 * gate_div;
-    const unsigned owner = round() - gate_div;
-    return (first_round_waits_for_owner() && owner > idle) ? owner : idle;
+    return first_round_waits_for_owner() ? larger(3 * gate_div, tenure() + gate_div - 1)
+                                         : 3 * gate_div;
   }
   // L_RG = (N - 1) * P + F.
   unsigned request_to_grant() const { return (nreq - 1) * round() + first_round(); }
-  // L_AI: an abort just after the sample waits for the grant, hands it back in one cycle, and
-  // busy falls in the next; 2D + 1 with no other owner at N = 1, P - D + 1 otherwise.
+  // L_AI: an abort the cycle after the sample waits for the grant (at most 2D after the sample
+  // with no owner, T + D - 1 after a previous owner's grant), hands it back in one OWN cycle,
+  // and busy falls in the next.
   unsigned abort_to_idle() const {
-    return nreq == 1 ? 2 * gate_div + 1 : round() - gate_div + 1;
+    return nreq == 1 ? 2 * gate_div + 1 : larger(2 * gate_div + 1, tenure() + gate_div);
+  }
+
+  // Steady gating: every enabled cycle on one grid of D, P = D * max(3, ceil((T + 1) / D)).
+  unsigned steady_round() const {
+    return gate_div * larger(3, (tenure() + 1 + gate_div - 1) / gate_div);
+  }
+  unsigned steady_first_round() const {
+    return first_round_waits_for_owner() ? larger(3 * gate_div, steady_round() - gate_div)
+                                         : 3 * gate_div;
+  }
+  unsigned steady_request_to_grant() const {
+    return (nreq - 1) * steady_round() + steady_first_round();
+  }
+  unsigned steady_abort_to_idle() const {
+    return nreq == 1 ? 2 * gate_div + 1 : steady_round() - gate_div + 1;
   }
 };
 
@@ -56,7 +77,18 @@ struct GrantRecord {
   uint64_t cycle;
   unsigned requester;
   int64_t latency;      // cycles from REQ to the grant taken, -1 if the REQ was not seen
-  bool bound_applies;   // cg_en steadily high and tenures within T around the wait
+  bool bound_applies;   // every tenure in the wait within T: L_RG holds, whatever cg_en did
+  bool steady_applies;  // and cg_en high since T + D cycles before the REQ: the steady figure
+};
+
+// An abort of a busy requester (REQ, WAIT or OWN) and the cycle it is back in IDLE, where the
+// channel's busy falls.
+struct AbortRecord {
+  uint64_t cycle;
+  unsigned requester;
+  unsigned state;       // requester state in the abort cycle
+  int64_t latency;      // cycles from the abort to the first IDLE cycle
+  bool bound_applies;   // tenures within T, and the channel acted on the abort as specified
 };
 
 struct CycleRecord {
@@ -116,9 +148,11 @@ class ArbBench {
   void clear_history() { history_.clear(); }
 
   std::vector<GrantRecord> grants;
+  std::vector<AbortRecord> aborts;
   BenchCoverage coverage;
-  int64_t worst_latency_checked = -1;  // over grants where the bound applies
-  int64_t worst_latency_loose = -1;    // cg_en high only from REQ to grant
+  int64_t worst_latency_checked = -1;  // over grants where L_RG applies, any cg_en pattern
+  int64_t worst_latency_steady = -1;   // over grants where the steady figure applies
+  int64_t worst_abort_checked = -1;    // over aborts where L_AI applies, any cg_en pattern
 
  private:
   PairSignals read_dut() const;
@@ -145,6 +179,9 @@ class ArbBench {
   uint64_t last_enabled_ = 0;
   // Latency bookkeeping: cycle of the REQ per requester, and from when the bound's premises hold.
   std::vector<int64_t> req_cycle_;
+  std::vector<int64_t> abort_cycle_;
+  std::vector<unsigned> abort_state_;
+  std::vector<unsigned> abort_own_;  // OWN cycles since the abort
   std::vector<uint64_t> wait_run_;
   std::vector<uint64_t> own_run_;
   int64_t cg_steady_since_ = 0;

@@ -42,6 +42,7 @@ void ArbPairModel::load(const PairRegisters& regs) {
 PairSignals ArbPairModel::outputs(const PairInputs& in) const {
   PairSignals sig;
   sig.step_en = (phase_ == 0) ? 1 : 0;
+  sig.phase = phase_;
   sig.arb_state = state_;
   sig.winner = winner_;
   sig.pointer = pointer_;

@@ -21,6 +21,7 @@ struct PairInputs {
 // Every output of the pair in one cycle, in the packing of the test wrapper.
 struct PairSignals {
   uint32_t step_en = 0;
+  uint32_t phase = 0;  // divider phase, 0 in enabled cycles and always at GATE_DIV 1
   uint32_t arb_state = 0;
   uint32_t winner = 0;
   uint32_t pointer = 0;

@@ -18,7 +18,7 @@ namespace {
 
 constexpr unsigned kMaxNreq = 8;
 constexpr unsigned kMaxGateDiv = 15;
-constexpr unsigned kMaxBurst = 30;
+constexpr unsigned kMaxTenure = 31;  // own_before takes five bits
 constexpr uint64_t kValid = 1ull << 63;  // no packed state is zero, the hash table's empty slot
 constexpr int32_t kUnset = -3;
 constexpr int32_t kOnPath = -2;
@@ -125,7 +125,7 @@ class Search {
  public:
   Search(const SearchCorner& corner, uint64_t max_states)
       : corner_(corner), max_states_(max_states), model_(corner.nreq, corner.gate_div),
-        figures_{corner.nreq, corner.gate_div, corner.burst_max} {}
+        figures_{corner.nreq, corner.gate_div, corner.burst_max, corner.wait_states} {}
 
   SearchResult run();
 
@@ -163,13 +163,14 @@ PairSignals Search::signals(uint64_t key) {
   return model_.outputs(quiet);
 }
 
-// cg_en is high in every cycle from reset on, so every grant lies on the divider grid that both
-// bounds assume. The channel side, as the specification has a channel behave at a zero-wait
-// slave: need and abort free while the requester is IDLE, REQ or WAIT; a tenure of n + 1 cycles
-// for an n-beat burst, 1 <= n <= BURST_MAX, so burst_end free from the second OWN cycle and forced
-// in cycle BURST_MAX + 1; a grant taken after an abort while taken is handed back in its first OWN
-// cycle. An abort in OWN is not driven: at a zero-wait slave it only ends the tenure early, which
-// the free burst_end already covers, and in OWN the pair ignores it (cancel finds no pending bit).
+// cg_en is free in every cycle (any gating pattern, no premise on its history), or high in every
+// cycle from reset on for the steady-gating figures. The channel side, as the specification has a
+// channel behave: need and abort free while the requester is IDLE, REQ or WAIT; a tenure of
+// 2 to T = BURST_MAX + 1 + W cycles (n beats and the last data phase, plus up to W wait states),
+// so burst_end free from the second OWN cycle and forced in cycle T; a grant taken after an abort
+// while taken is handed back in its first OWN cycle. An abort in OWN is not driven: it only ends
+// the tenure early, which the free burst_end already covers, and in OWN the pair ignores it
+// (cancel finds no pending bit).
 void Search::successors(uint64_t key, uint32_t force_abort, std::vector<uint64_t>& out) {
   const SearchState now = unpack(key);
   const unsigned nreq = corner_.nreq;
@@ -196,7 +197,7 @@ void Search::successors(uint64_t key, uint32_t force_abort, std::vector<uint64_t
         break;
       default: {
         const unsigned cycle = now.own_before + 1;
-        if (now.handback || cycle >= corner_.burst_max + 1)
+        if (now.handback || cycle >= figures_.tenure())
           list.push_back({false, false, true});
         else if (cycle == 1)
           list.push_back({false, false, false});
@@ -209,9 +210,13 @@ void Search::successors(uint64_t key, uint32_t force_abort, std::vector<uint64_t
     }
   }
 
+  // cg_en is a free input every cycle unless the corner holds it high; at GATE_DIV 1 it has no
+  // effect, so one value covers both.
+  const int cg_first = (corner_.cg_free && corner_.gate_div > 1) ? 0 : 1;
   std::vector<unsigned> digit(nreq, 0);
-  for (;;) {
+  for (int cg_en = cg_first;;) {
     PairInputs in = quiet;
+    in.cg_en = cg_en != 0;
     for (unsigned idx = 0; idx < nreq; ++idx) {
       const ChannelChoice& choice = choices[idx][digit[idx]];
       if (choice.need) in.need |= 1u << idx;
@@ -238,7 +243,7 @@ void Search::successors(uint64_t key, uint32_t force_abort, std::vector<uint64_t
     out.push_back(pack(next));
     unsigned pos = 0;
     while (pos < nreq && ++digit[pos] == choices[pos].size()) digit[pos++] = 0;
-    if (pos == nreq) break;
+    if (pos == nreq && ++cg_en > 1) break;
   }
 }
 
@@ -262,8 +267,8 @@ bool Search::explore() {
                     " waits, neither pending nor taken");
     if (__builtin_popcount(sig.own) > 1) return fail("invariant I3: more than one owner");
     if ((sig.own & sig.pending) != 0) return fail("invariant I2: a pending bit of an owner");
-    if (sig.own != 0 && unpack(key).own_before > corner_.burst_max)
-      return fail("a tenure longer than BURST_MAX + 1 cycles");
+    if (sig.own != 0 && unpack(key).own_before >= figures_.tenure())
+      return fail("a tenure longer than T cycles");
 
     next.clear();
     successors(key, 0, next);
@@ -341,7 +346,8 @@ int32_t Search::taken_to_idle(uint32_t id, unsigned idx, unsigned depth) {
 
 SearchResult Search::run() {
   if (corner_.nreq < 1 || corner_.nreq > kMaxNreq || corner_.gate_div < 1 ||
-      corner_.gate_div > kMaxGateDiv || corner_.burst_max < 1 || corner_.burst_max > kMaxBurst) {
+      corner_.gate_div > kMaxGateDiv || corner_.burst_max < 1 ||
+      figures_.tenure() > kMaxTenure) {
     fail("corner outside what the state packing holds");
     return result_;
   }
@@ -428,7 +434,7 @@ bool parse_list(const std::string& text, std::vector<unsigned>& values) {
 }
 
 const char* verdict(int64_t measured, int64_t formula) {
-  if (measured == formula) return "exact";
+  if (measured == formula) return "exact: never exceeded, and reached";
   return measured > formula ? "FAIL above the formula" : "FAIL formula not reached";
 }
 
@@ -440,7 +446,8 @@ SearchResult search_latency(const SearchCorner& corner, uint64_t max_states) {
 
 int main(int argc, char** argv) {
   std::string name;
-  std::vector<unsigned> nreqs, gate_divs, bursts;
+  std::vector<unsigned> nreqs, gate_divs, bursts, waits = {0};
+  std::string cg_mode = "free";
   uint64_t max_states = 0;
   bool args_ok = true;
   for (int arg = 1; arg < argc; ++arg) {
@@ -454,47 +461,60 @@ int main(int argc, char** argv) {
     else if (key == "--nreq") args_ok = args_ok && parse_list(value, nreqs);
     else if (key == "--gate-div") args_ok = args_ok && parse_list(value, gate_divs);
     else if (key == "--burst-max") args_ok = args_ok && parse_list(value, bursts);
+    else if (key == "--wait-states") {
+      waits.clear();
+      args_ok = args_ok && parse_list(value, waits);
+    } else if (key == "--cg-en") cg_mode = value;
     else if (key == "--max-states") max_states = std::strtoull(value.c_str(), nullptr, 10);
     else args_ok = false;
   }
   if (!args_ok || name.empty() || nreqs.empty() || gate_divs.empty() || bursts.empty() ||
-      max_states == 0) {
+      waits.empty() || max_states == 0 || (cg_mode != "free" && cg_mode != "high")) {
     std::printf("FAIL %s: arguments not understood\n", name.c_str());
     return 2;
   }
+  const bool cg_free = cg_mode == "free";
+  std::printf("%s: cg_en %s\n", name.c_str(),
+              cg_free ? "free in every cycle, the bounds L_RG and L_AI"
+                      : "high from reset on, the steady-gating figures");
   bool all_ok = true;
   try {
     for (unsigned nreq : nreqs) {
       for (unsigned gate_div : gate_divs) {
         for (unsigned burst : bursts) {
-          const auto start = std::chrono::steady_clock::now();
-          const SearchResult result = search_latency({nreq, gate_div, burst}, max_states);
-          const double seconds =
-              std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-          const LatencyFigures figures{nreq, gate_div, burst};
-          std::printf("NREQ %u, GATE_DIV %u, BURST_MAX %u: %llu states, %llu transitions, "
-                      "%.2f s\n",
-                      nreq, gate_div, burst, static_cast<unsigned long long>(result.states),
-                      static_cast<unsigned long long>(result.edges), seconds);
-          if (!result.decided) {
-            std::printf("  FAIL search undecided or property broken: %s\n",
-                        result.failure.c_str());
-            all_ok = false;
-            continue;
+          for (unsigned wait : waits) {
+            const SearchCorner corner{nreq, gate_div, burst, wait, cg_free};
+            const auto start = std::chrono::steady_clock::now();
+            const SearchResult result = search_latency(corner, max_states);
+            const double seconds =
+                std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+            const LatencyFigures figures{nreq, gate_div, burst, wait};
+            std::printf("NREQ %u, GATE_DIV %u, BURST_MAX %u, W %u: %llu states, %llu "
+                        "transitions, %.2f s\n",
+                        nreq, gate_div, burst, wait,
+                        static_cast<unsigned long long>(result.states),
+                        static_cast<unsigned long long>(result.edges), seconds);
+            if (!result.decided) {
+              std::printf("  FAIL search undecided or property broken: %s\n",
+                          result.failure.c_str());
+              all_ok = false;
+              continue;
+            }
+            const int64_t rg_formula =
+                cg_free ? figures.request_to_grant() : figures.steady_request_to_grant();
+            const int64_t ai_formula =
+                cg_free ? figures.abort_to_idle() : figures.steady_abort_to_idle();
+            std::printf("  L_RG measured %lld (requester %u), formula %lld: %s\n",
+                        static_cast<long long>(result.request_to_grant),
+                        result.request_to_grant_requester, static_cast<long long>(rg_formula),
+                        verdict(result.request_to_grant, rg_formula));
+            std::printf("  L_AI measured %lld (requester %u), formula %lld: %s\n",
+                        static_cast<long long>(result.abort_to_idle),
+                        result.abort_to_idle_requester, static_cast<long long>(ai_formula),
+                        verdict(result.abort_to_idle, ai_formula));
+            all_ok = all_ok && result.request_to_grant == rg_formula &&
+                     result.abort_to_idle == ai_formula;
           }
-          const int64_t rg_formula = figures.request_to_grant();
-          const int64_t ai_formula = figures.abort_to_idle();
-          const bool rg_ok = result.request_to_grant == rg_formula;
-          const bool ai_ok = result.abort_to_idle == ai_formula;
-          std::printf("  L_RG measured %lld (requester %u), formula %lld: %s\n",
-                      static_cast<long long>(result.request_to_grant),
-                      result.request_to_grant_requester, static_cast<long long>(rg_formula),
-                      verdict(result.request_to_grant, rg_formula));
-          std::printf("  L_AI measured %lld (requester %u), formula %lld: %s\n",
-                      static_cast<long long>(result.abort_to_idle),
-                      result.abort_to_idle_requester, static_cast<long long>(ai_formula),
-                      verdict(result.abort_to_idle, ai_formula));
-          all_ok = all_ok && rg_ok && ai_ok;
         }
       }
     }

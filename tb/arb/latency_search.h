@@ -1,5 +1,6 @@
-// Exhaustive search of the arbiter pair's reachable states, with each channel as the specification
-// describes it at a zero-wait slave, for the exact worst request-to-grant and abort-to-idle waits.
+// Exhaustive search of the arbiter pair's reachable states, cg_en free in every cycle and each
+// channel as the specification describes it, for the exact worst request-to-grant and abort-to-idle
+// waits.
 #ifndef LATENCY_SEARCH_H
 #define LATENCY_SEARCH_H
 
@@ -10,6 +11,8 @@ struct SearchCorner {
   unsigned nreq;
   unsigned gate_div;
   unsigned burst_max;
+  unsigned wait_states = 0;  // W: wait states in one tenure
+  bool cg_free = true;       // cg_en free every cycle; false: high from reset on
 };
 
 struct SearchResult {
@@ -23,8 +26,8 @@ struct SearchResult {
   unsigned abort_to_idle_requester = 0;
 };
 
-// Walks every state reachable from reset with cg_en high; gives up once more than max_states
-// states are found.
+// Walks every state reachable from reset, cg_en free or held high as the corner says; gives up
+// once more than max_states states are found.
 SearchResult search_latency(const SearchCorner& corner, uint64_t max_states);
 
 #endif

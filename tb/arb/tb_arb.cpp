@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
+#include <limits>
 #include <map>
 #include <sstream>
 #include <string>
@@ -265,7 +266,8 @@ std::vector<int64_t> all_at_once(TestContext& t, Channels& channels, unsigned ph
   for (unsigned order = 0; order < nreq; ++order) {
     const GrantRecord& grant = bench.grants[grants_before + order];
     const unsigned expected_requester = (first + order) % nreq;
-    const uint64_t expected_cycle = req_cycle + sample_offset + 2 * div + order * fig.round();
+    const uint64_t expected_cycle =
+        req_cycle + sample_offset + 2 * div + order * fig.steady_round();
     if (grant.requester != expected_requester)
       bench.fail("grant " + std::to_string(order) + " went to requester " +
                  std::to_string(grant.requester) + ", round robin from " + std::to_string(first) +
@@ -400,26 +402,32 @@ void test_all_at_once(TestContext& t) {
     for (int64_t latency : latencies) std::printf(" %lld", static_cast<long long>(latency));
     std::printf("\n");
     if (phase == 0) {
-      const int64_t last_formula = 3 * div + (nreq - 1) * fig.round();
-      std::printf("last requester: measured %lld, specification 3D + (N-1)P = %lld, L_RG = %u\n",
+      const int64_t last_formula = 3 * div + (nreq - 1) * fig.steady_round();
+      std::printf("last requester: measured %lld, steady gating 3D + (N-1)P = %lld, steady "
+                  "figure %u, L_RG %u\n",
                   static_cast<long long>(latencies.back()), static_cast<long long>(last_formula),
-                  fig.request_to_grant());
+                  fig.steady_request_to_grant(), fig.request_to_grant());
       bench.check(latencies.back() == last_formula, "last latency differs from 3D + (N-1)P");
       if (nreq == 16 && div == 8)
-        bench.check(latencies.back() == fig.request_to_grant(),
-                    "at NREQ 16, GATE_DIV 8 the last of all 16 must wait exactly L_RG");
+        bench.check(latencies.back() == fig.steady_request_to_grant(),
+                    "at NREQ 16, GATE_DIV 8 the last of all 16 must wait exactly the steady "
+                    "figure");
     }
   }
 }
 
+// Steady gating: cg_en high throughout, the tighter figure of the specification reached by the
+// all-at-once round and the overlap scenario; L_RG itself is checked on every grant by the bench.
 void test_latency(TestContext& t) {
   ArbBench& bench = t.bench;
   const unsigned nreq = bench.nreq();
   const unsigned div = bench.gate_div();
   const LatencyFigures& fig = bench.figures();
-  const int64_t bound = fig.request_to_grant();
-  std::printf("L_RG formula at NREQ %u, GATE_DIV %u, BURST_MAX %u: T = %u, P = %u, L_RG = %lld\n",
-              nreq, div, fig.burst_max, fig.tenure(), fig.round(), static_cast<long long>(bound));
+  const int64_t bound = fig.steady_request_to_grant();
+  std::printf("steady-gating figure at NREQ %u, GATE_DIV %u, BURST_MAX %u: T = %u, P = %u, "
+              "figure %lld (L_RG over every cg_en pattern %u)\n",
+              nreq, div, fig.burst_max, fig.tenure(), fig.steady_round(),
+              static_cast<long long>(bound), fig.request_to_grant());
   int64_t reached = -1;
   if (nreq == 1) {
     Channels channels(nreq, t.rng);
@@ -435,17 +443,17 @@ void test_latency(TestContext& t) {
     Channels channels(nreq, t.rng);
     fresh_start(bench, channels);
     const std::vector<int64_t> together = all_at_once(t, channels, 0, 0);
-    const int64_t together_formula = 3 * div + (nreq - 1) * fig.round();
+    const int64_t together_formula = 3 * div + (nreq - 1) * fig.steady_round();
     std::printf("all at once in an enabled cycle: last measured %lld, 3D + (N-1)P = %lld\n",
                 static_cast<long long>(together.back()), static_cast<long long>(together_formula));
     bench.check(together.back() == together_formula,
                 "all-at-once latency differs from 3D + (N-1)P");
     reached = together.back();
-    // Where F = max(3D, P - D), the specification's overlap scenario gives P - D for the first
-    // round; elsewhere all requesters at once reach the bound with F = 3D.
+    // Where F = max(3D, P - D), the overlap scenario gives P - D for the first round; elsewhere
+    // all requesters at once reach the figure with F = 3D.
     if (fig.first_round_waits_for_owner()) {
       const int64_t overlap = overlap_scenario(t);
-      const int64_t overlap_formula = nreq * fig.round() - div;
+      const int64_t overlap_formula = nreq * fig.steady_round() - div;
       std::printf("overlap scenario: measured %lld, (N-1)P + P - D = %lld\n",
                   static_cast<long long>(overlap), static_cast<long long>(overlap_formula));
       bench.check(overlap == overlap_formula, "overlap scenario latency differs from (N-1)P + P-D");
@@ -453,28 +461,28 @@ void test_latency(TestContext& t) {
     }
     if (div == 2) diagram_overlap(t);
   }
-  std::printf("directed worst case: measured %lld, L_RG %lld\n", static_cast<long long>(reached),
-              static_cast<long long>(bound));
-  bench.check(reached <= bound, "a directed scenario exceeds L_RG");
-  bench.check(reached == bound, "the directed scenarios do not reach L_RG");
+  std::printf("directed worst case with cg_en held high: measured %lld, formula %lld\n",
+              static_cast<long long>(reached), static_cast<long long>(bound));
+  bench.check(reached <= bound, "a directed scenario exceeds the steady-gating figure");
+  bench.check(reached == bound, "the directed scenarios do not reach the steady-gating figure");
   // The random search reports its own worst case, apart from the directed scenarios.
   bench.worst_latency_checked = -1;
+  bench.worst_latency_steady = -1;
   const uint64_t grants_before = bench.coverage.grants_taken;
   latency_search(t, t.cycles ? t.cycles : 100000);
   std::printf("random worst case (tenures <= T, cg_en high): measured %lld over %llu grants, "
-              "L_RG %lld\n",
-              static_cast<long long>(bench.worst_latency_checked),
+              "formula %lld; L_RG %u\n",
+              static_cast<long long>(bench.worst_latency_steady),
               static_cast<unsigned long long>(bench.coverage.grants_taken - grants_before),
-              static_cast<long long>(bound));
-  bench.check(bench.worst_latency_checked >= 0, "no grant measured in the latency search");
+              static_cast<long long>(bound), fig.request_to_grant());
+  bench.check(bench.worst_latency_steady >= 0, "no grant measured in the latency search");
 }
 
-// The overlap scenario with cg_en rising in the cycle after the current owner's grant: the grant
+// The overlap scenario with cg_en rising in the cycle after the current owner's grant: that grant
 // was given off the divider grid that starts with cg_en high, so the first grant after the request
 // waits for the first enabled cycle at or after the release, D * ceil(T / D) after the request,
 // instead of P - D. The exact figure follows from the tables of the request handshake. The request
-// lies outside the premise of L_RG (cg_en high from T + D cycles before it), so neither this test
-// nor the pair checker holds it to L_RG.
+// lies outside the premise of the steady-gating figure, and the bench holds it to L_RG.
 void test_latency_cg_rise(TestContext& t) {
   ArbBench& bench = t.bench;
   const unsigned nreq = bench.nreq();
@@ -483,14 +491,178 @@ void test_latency_cg_rise(TestContext& t) {
   bench.check(nreq >= 4, "the overlap scenario needs at least four requesters");
   const int64_t measured = overlap_scenario(t, true);
   const unsigned release = div * ((fig.tenure() + div - 1) / div);
-  const int64_t expected = std::max(2 * div, release) + (nreq - 1) * fig.round();
+  const int64_t expected = std::max(2 * div, release) + (nreq - 1) * fig.steady_round();
   std::printf("cg_en rising after the owner's grant: measured %lld, from the tables %lld, "
-              "L_RG %u\n",
+              "steady figure %u, L_RG %u\n",
               static_cast<long long>(measured), static_cast<long long>(expected),
-              fig.request_to_grant());
+              fig.steady_request_to_grant(), fig.request_to_grant());
   bench.check(measured == expected, "latency differs from the handshake tables");
-  if (measured > static_cast<int64_t>(fig.request_to_grant()))
-    std::printf("NOTE the wait exceeds L_RG with cg_en high from the request to the grant\n");
+  bench.check(measured <= static_cast<int64_t>(fig.request_to_grant()),
+              "the wait exceeds L_RG");
+}
+
+// ---------------------------------------------------------------------------------------------
+// The worst case over every cg_en pattern: cg_en switched by the adversary of the specification's
+// derivation. Before the first grant it is low (every cycle enabled) up to cycle rise and high
+// from it; from each grant taken in cycle g it is low in g .. g+T-1, so that the arbiter samples in
+// g+1 and an enabled cycle falls in g+T while the owner still holds the bus, and high from g+T,
+// so that the next enabled cycle, where the grant goes out, is g+T+D.
+struct WorstGating {
+  int64_t rise = std::numeric_limits<int64_t>::max();
+  int64_t last_grant = -1;
+  unsigned tenure = 0;
+  bool cg_en(uint64_t now) const {
+    const int64_t cycle = static_cast<int64_t>(now);
+    return last_grant < 0 ? cycle >= rise : cycle - last_grant >= static_cast<int64_t>(tenure);
+  }
+};
+
+// One cycle under the adversary's gating, the channels driving plus extra need and abort bits.
+CycleRecord worst_step(ArbBench& bench, Channels& channels, WorstGating& gating,
+                       uint32_t need = 0, uint32_t abort = 0) {
+  const PairSignals sig = bench.peek();
+  if (sig.grant_take != 0) gating.last_grant = static_cast<int64_t>(bench.now());
+  PairInputs in = running(gating.cg_en(bench.now()));
+  channels.drive(sig, in, abort);
+  in.need |= need;
+  return bench.cycle(in);
+}
+
+void print_reach(ArbBench& bench, const char* what, int64_t measured, int64_t formula) {
+  std::printf("%s, cg_en switching: measured %lld, formula %lld\n", what,
+              static_cast<long long>(measured), static_cast<long long>(formula));
+  bench.check(measured <= formula, std::string(what) + " exceeds its formula");
+  bench.check(measured == formula, std::string(what) + " does not reach its formula");
+}
+
+// Request-to-grant. Where the first round waits for a third channel (N >= 4, N = 3 with D >= 2):
+// channel N-1 takes a grant in g, channels 1 .. N-2 are pending, channel 0 is in REQ in g+1 when
+// channel 1 is sampled; then 1 .. N-2, N-1 again (it asks again after its tenure) and 0, each
+// grant T+D after the one before: (T+D-1) + (N-1)(T+D). Elsewhere every channel is in REQ in one
+// enabled cycle r with cg_en high from r: channel 0's grant is 3D later, each next one T+D later,
+// channel N-1 last: 3D + (N-1)(T+D).
+int64_t reach_request_to_grant(TestContext& t) {
+  ArbBench& bench = t.bench;
+  const unsigned nreq = bench.nreq();
+  const unsigned last = nreq - 1;
+  const LatencyFigures& fig = bench.figures();
+  Channels channels(nreq, t.rng);
+  fresh_start(bench, channels);
+  WorstGating gating;
+  gating.tenure = fig.tenure();
+  const size_t grants_before = bench.grants.size();
+  const uint64_t limit = bench.now() + 2 * fig.request_to_grant() + 200;
+  const bool third_channel = fig.first_round_waits_for_owner();
+  unsigned victim = last;
+  std::vector<unsigned> order;
+  if (third_channel) {
+    victim = 0;
+    channels.want[last] = true;
+    bool others_asked = false;
+    bool victim_asked = false;
+    for (;;) {
+      const PairSignals sig = bench.peek();
+      if (!others_asked && sig.arb_state == ARB_SAMPLE && sig.winner == last) {
+        for (unsigned idx = 1; idx < last; ++idx) channels.want[idx] = true;
+        others_asked = true;
+      }
+      uint32_t need = 0;
+      if (!victim_asked && bit(sig.grant_take, last)) {
+        need = 1;  // in REQ in g+1
+        channels.want[last] = true;
+        victim_asked = true;
+      }
+      worst_step(bench, channels, gating, need);
+      if (bench.grants.size() > grants_before && bench.grants.back().requester == victim) break;
+      if (bench.now() > limit) bench.fail("request-to-grant scenario: requester 0 never granted");
+    }
+    order.push_back(last);
+    for (unsigned idx = 1; idx < last; ++idx) order.push_back(idx);
+    order.push_back(last);
+    order.push_back(0);
+  } else {
+    // Two cycles with cg_en low, the second with every need high: all in REQ in cycle r, which
+    // is enabled, and cg_en high from r on.
+    worst_step(bench, channels, gating);
+    gating.rise = static_cast<int64_t>(bench.now()) + 1;
+    worst_step(bench, channels, gating, bench.mask());
+    while (bench.grants.size() - grants_before < nreq) {
+      worst_step(bench, channels, gating);
+      if (bench.now() > limit) bench.fail("request-to-grant scenario: not every requester granted");
+    }
+    for (unsigned idx = 0; idx < nreq; ++idx) order.push_back(idx);
+  }
+  bench.check(bench.grants.size() - grants_before == order.size(),
+              "request-to-grant scenario: unexpected number of grants");
+  for (size_t pos = 0; pos < order.size(); ++pos) {
+    const GrantRecord& grant = bench.grants[grants_before + pos];
+    if (grant.requester != order[pos])
+      bench.fail("request-to-grant scenario: grant " + std::to_string(pos) + " to requester " +
+                 std::to_string(grant.requester) + ", expected " + std::to_string(order[pos]));
+  }
+  const GrantRecord& grant = bench.grants.back();
+  bench.check(grant.requester == victim && grant.latency >= 0 && grant.bound_applies,
+              "request-to-grant scenario: the last grant is not a measured one");
+  return grant.latency;
+}
+
+// Abort-to-idle. N >= 2: channel N-1 takes a grant in g, channel 0 (in REQ in g) is sampled in
+// g+1 and aborts in g+2; its grant comes in g+T+D, is handed back in one OWN cycle, and it is IDLE
+// in g+T+D+2: T+D. N = 1: the sample in an enabled cycle s, cg_en high from s, the abort in s+1,
+// the grant in s+2D, IDLE in s+2D+2: 2D+1.
+int64_t reach_abort_to_idle(TestContext& t) {
+  ArbBench& bench = t.bench;
+  const unsigned nreq = bench.nreq();
+  const unsigned last = nreq - 1;
+  const LatencyFigures& fig = bench.figures();
+  Channels channels(nreq, t.rng);
+  fresh_start(bench, channels);
+  WorstGating gating;
+  gating.tenure = fig.tenure();
+  const uint64_t limit = bench.now() + 4 * fig.request_to_grant() + 200;
+  if (nreq == 1) {
+    channels.want[0] = true;
+  } else {
+    channels.want[last] = true;
+  }
+  bool victim_asked = nreq == 1;
+  bool aborted = false;
+  const size_t aborts_before = bench.aborts.size();
+  for (;;) {
+    const PairSignals sig = bench.peek();
+    if (!victim_asked && sig.arb_state == ARB_SAMPLE && sig.winner == last) {
+      channels.want[0] = true;
+      victim_asked = true;
+    }
+    // N = 1: the coming cycle is the sample (enabled, as cg_en was low): cg_en high from it.
+    if (nreq == 1 && gating.rise == std::numeric_limits<int64_t>::max() &&
+        sig.arb_state == ARB_IDLE && bit(sig.pending, 0))
+      gating.rise = static_cast<int64_t>(bench.now());
+    uint32_t abort = 0;
+    // The coming cycle is the one after the sample of channel 0: abort in it.
+    if (!aborted && sig.arb_state == ARB_SAMPLE && sig.winner == 0 && sig.hs(0) == HS_WAIT) {
+      abort = 1;
+      aborted = true;
+    }
+    worst_step(bench, channels, gating, 0, abort);
+    if (bench.aborts.size() > aborts_before) break;
+    if (bench.now() > limit) bench.fail("abort-to-idle scenario: the abort never ended");
+  }
+  const AbortRecord& record = bench.aborts.back();
+  bench.check(record.requester == 0 && record.state == HS_WAIT && record.bound_applies,
+              "abort-to-idle scenario: the abort measured is not the one after the sample");
+  return record.latency;
+}
+
+void test_latency_any_cg(TestContext& t) {
+  ArbBench& bench = t.bench;
+  const LatencyFigures& fig = bench.figures();
+  std::printf("NREQ %u, GATE_DIV %u, BURST_MAX %u: T = %u, P = %u, F = %u, L_RG = %u, "
+              "L_AI = %u\n",
+              bench.nreq(), bench.gate_div(), fig.burst_max, fig.tenure(), fig.round(),
+              fig.first_round(), fig.request_to_grant(), fig.abort_to_idle());
+  print_reach(bench, "L_RG", reach_request_to_grant(t), fig.request_to_grant());
+  print_reach(bench, "L_AI", reach_abort_to_idle(t), fig.abort_to_idle());
 }
 
 // Aborts in a WAIT cycle with step_en low before the sample, and in REQ, in every phase.
@@ -731,6 +903,15 @@ void test_cg_toggle(TestContext& t) {
               static_cast<unsigned long long>(bench.coverage.cg_en_falls),
               static_cast<unsigned long long>(bench.coverage.grants_taken),
               static_cast<unsigned long long>(bench.coverage.cancels_in_wait));
+  // Every grant and abort was held to L_RG and L_AI by the bench, cg_en toggling.
+  std::printf("with cg_en toggling: request-to-grant worst %lld, L_RG %u; abort-to-idle worst "
+              "%lld over %zu aborts, L_AI %u\n",
+              static_cast<long long>(bench.worst_latency_checked),
+              bench.figures().request_to_grant(),
+              static_cast<long long>(bench.worst_abort_checked), bench.aborts.size(),
+              bench.figures().abort_to_idle());
+  bench.check(bench.worst_latency_checked >= 0 && bench.worst_abort_checked >= 0,
+              "no grant or no abort held to its bound");
 }
 
 // Random traffic on a fixed seed: channel-like segments with cg_en steady or toggling, free
@@ -806,13 +987,16 @@ void test_random(TestContext& t) {
               static_cast<unsigned long long>(cov.grants_waiting_for_owner));
   std::printf("pending bit of a requester in REQ with the arbiter IDLE and nobody in WAIT: %llu\n",
               static_cast<unsigned long long>(cov.pending_left_in_req));
-  std::printf("request-to-grant: worst %lld where the bound applies, L_RG %u\n",
+  // The bench holds every grant to L_RG and every abort to L_AI, cg_en toggling or not.
+  std::printf("request-to-grant: worst %lld where L_RG applies (any cg_en), L_RG %u; worst %lld "
+              "with cg_en held high, steady figure %u\n",
               static_cast<long long>(bench.worst_latency_checked),
-              bench.figures().request_to_grant());
-  if (bench.worst_latency_loose > static_cast<int64_t>(bench.figures().request_to_grant()))
-    std::printf("NOTE with cg_en high only from the request to the grant, worst %lld exceeds "
-                "L_RG\n",
-                static_cast<long long>(bench.worst_latency_loose));
+              bench.figures().request_to_grant(),
+              static_cast<long long>(bench.worst_latency_steady),
+              bench.figures().steady_request_to_grant());
+  std::printf("abort-to-idle: worst %lld over %zu aborts, L_AI %u\n",
+              static_cast<long long>(bench.worst_abort_checked), bench.aborts.size(),
+              bench.figures().abort_to_idle());
   bench.check(cov.grants_taken > 0, "no grant taken");
   bench.check(cov.grants_dropped > 0, "no dropped grant");
   bench.check(channels.handed_back > 0, "no grant handed back");
@@ -826,6 +1010,7 @@ void test_random(TestContext& t) {
     bench.check(cov.cancels_in_wait_by_phase[phase] > 0,
                 "no cancel in WAIT in phase " + std::to_string(phase));
   bench.check(bench.worst_latency_checked >= 0, "no grant where the latency bound applies");
+  bench.check(bench.worst_abort_checked >= 0, "no abort where the abort bound applies");
 }
 
 const std::map<std::string, std::function<void(TestContext&)>>& tests() {
@@ -835,6 +1020,7 @@ const std::map<std::string, std::function<void(TestContext&)>>& tests() {
       {"all_at_once", test_all_at_once},
       {"latency", test_latency},
       {"latency_cg_rise", test_latency_cg_rise},
+      {"latency_any_cg", test_latency_any_cg},
       {"abort_en_low", test_abort_en_low},
       {"abort_sample", test_abort_sample},
       {"abort_after_sample", test_abort_after_sample},
