@@ -1,7 +1,8 @@
 // Top-level hang test at the defaults. An abort lands on channel 0 in a cycle the arbiter's step
 // enable is low while the requester waits unsampled. With the planted requester (WAIT ignores
 // abort) hang must rise HANG_CYC cycles after the condition began, freeze the state of the
-// completing cycle, release on hang_clear and re-arm; on the product top it must never rise.
+// completing cycle with its divider phase and step enable, release on hang_clear and re-arm; on
+// the product top it must never rise.
 #include <cstdint>
 #include <cstdio>
 #include <memory>
@@ -19,7 +20,7 @@ static const unsigned kNreq = 4;
 static const unsigned kGateDiv = 2;
 static const unsigned kHangCyc = 64;
 static const unsigned kCountW = 16;
-static const unsigned kStateW = 9 * kNreq + 10;
+static const unsigned kStateW = 9 * kNreq + 14;
 static const unsigned kWords = (kStateW + 31) / 32;
 static const unsigned kArbBase = 8 * kNreq;
 static const unsigned kHsIdle = 0, kHsReq = 1, kHsWait = 2, kHsOwn = 3;
@@ -29,7 +30,7 @@ static const unsigned kStatusOk = 1, kStatusAborted = 3;
 // The frozen_state bit map of the specification (The hang monitor, "Frozen pins in zdma_top").
 struct PinState {
   unsigned hs[kNreq], ctl[kNreq], mst[kNreq];
-  unsigned arb, winner, pointer, pending;
+  unsigned arb, winner, pointer, pending, phase, step_en;
   explicit PinState(const StateWords& words) {
     for (unsigned chan = 0; chan < kNreq; ++chan) {
       hs[chan] = word_field(words, 8 * chan, 2);
@@ -40,6 +41,8 @@ struct PinState {
     winner = word_field(words, kArbBase + 2, 4);
     pointer = word_field(words, kArbBase + 6, 4);
     pending = word_field(words, kArbBase + 10, kNreq);
+    phase = word_field(words, kArbBase + 10 + kNreq, 3);
+    step_en = word_field(words, kArbBase + 13 + kNreq, 1);
   }
   uint32_t waiting() const {
     uint32_t bits = 0;
@@ -81,6 +84,8 @@ class TopBench {
   unsigned status(unsigned chan) const { return (dut_->status >> (3 * chan)) & 7u; }
   // Step enable of the current cycle, from the phase rule of the specification.
   bool step_en() const { return phase_ == 0; }
+  // Divider phase of a past cycle by the same rule (cg_en is held high).
+  unsigned phase_of(uint64_t cycle) const { return cycle < phases_.size() ? phases_[cycle] : 99; }
   unsigned errors() const { return errors_; }
   zdma_tb::AhbSlave& slave() { return slave_; }
   // The live state of the previous cycle and the condition in it, if the pins showed it.
@@ -134,6 +139,7 @@ class TopBench {
     dut_->clk = 1;
     dut_->eval();
     context_->timeInc(1);
+    phases_.push_back(static_cast<uint8_t>(phase_));
     step_model(hang_before);
     phase_ = !rst_n ? 0 : (phase_ + 1) % kGateDiv;
     dut_->clk = 0;
@@ -159,6 +165,10 @@ class TopBench {
       if (before.arb == kArbIdle && state.arb == kArbSample)
         check(prev_step_en_, "arbiter sampled in a cycle the phase rule says is not enabled");
     }
+    // The live pins carry the divider phase and step enable of the cycle just clocked.
+    if (model_valid_ && observable && rst_n)
+      check(state.phase == phase_ && state.step_en == (phase_ == 0 ? 1u : 0u),
+            "divider phase or step enable on the pins differs from the phase rule");
     if (cond && !prev_cond_) cond_starts_.push_back(cycle_);
     model_.step(rst_n, state.waiting(), state.arb == kArbIdle, state.pending,
                 observable ? now_pins : StateWords(kWords, 0), hang_clear);
@@ -188,8 +198,25 @@ class TopBench {
   StateWords prev_state_;
   std::vector<uint64_t> hang_rises_;
   std::vector<uint64_t> cond_starts_;
+  std::vector<uint8_t> phases_;
   unsigned errors_ = 0;
 };
+
+// The divider phase and step enable held on the frozen pins against the phase rule's value for
+// the cycle that completed the count.
+static void check_frozen_phase(TopBench& bench, const StateWords& frozen, uint64_t completing,
+                               const char* when) {
+  const PinState state(frozen);
+  const unsigned expect = bench.phase_of(completing);
+  std::printf("%s: frozen divider phase %u, step enable %u; completing cycle %llu has phase %u, "
+              "step enable %u by the phase rule\n",
+              when, state.phase, state.step_en, (unsigned long long)completing, expect,
+              expect == 0 ? 1u : 0u);
+  bench.check(state.phase == expect, std::string("frozen divider phase is not that of the "
+                                                 "completing cycle (") + when + ")");
+  bench.check(state.step_en == (expect == 0 ? 1u : 0u),
+              std::string("frozen step enable is not that of the completing cycle (") + when + ")");
+}
 
 // The reference state of the hang: requester 0 in WAIT, every other requester, every channel
 // control (channel 0 ended with done ABORTED) and every AHB master IDLE, the arbiter IDLE with
@@ -249,7 +276,8 @@ int main(int argc, char** argv) {
     return 1;
   }
   const uint64_t abort_at = abort_cycle;
-  std::printf("abort of channel 0 in cycle %llu (step enable low)\n", (unsigned long long)abort_at);
+  std::printf("abort of channel 0 in cycle %llu (divider phase %u, step enable low)\n",
+              (unsigned long long)abort_at, bench.phase_of(abort_at));
 
   // The abort cycle as the pins show it: requester 0 waits, its pending bit is set, arbiter idle.
   const PinState at_abort(bench.prev_state());
@@ -260,10 +288,11 @@ int main(int argc, char** argv) {
   bench.check(bench.done(0) && bench.status(0) == kStatusAborted && !bench.busy(0),
               "abort before the sample does not end with done ABORTED the next cycle");
 
-  // Up to the cycle the hang should rise, then 20 cycles of it. The condition begins the cycle after the abort (the cancel has cleared the pending bit), so
-  // the pins freeze in cycle abort+1+HANG_CYC on the state of the cycle before it. Channel 1 is
-  // started in that completing cycle: the state changes in the next one, which must not be frozen,
-  // and the copy runs while the pins hold.
+  // Up to the cycle the hang should rise, then 20 cycles of it. The condition begins the cycle
+  // after the abort (the cancel has cleared the pending bit), so the pins freeze in cycle
+  // abort+1+HANG_CYC on the state of the cycle before it. Channel 1 is started in that completing
+  // cycle: the state changes in the next one, which must not be frozen, and the copy runs while
+  // the pins hold.
   const uint64_t expected_rise = abort_at + 1 + kHangCyc;
   bench.program(1, 0x1000, 0x2000, 16);
   StateWords at_rise;
@@ -282,6 +311,12 @@ int main(int argc, char** argv) {
     bench.check(!bench.cond_starts().empty() && bench.cond_starts()[0] == abort_at + 1,
                 "planted: the condition did not begin the cycle after the abort");
     check_stuck_state(bench, at_rise, 0, "first hang");
+    check_frozen_phase(bench, at_rise, expected_rise - 1, "first hang");
+    // HANG_CYC is a multiple of GATE_DIV and cg_en stays high: the completing cycle has the
+    // abort's phase, so the snapshot shows the abort's enable-low phase.
+    bench.check(bench.phase_of(expected_rise - 1) == bench.phase_of(abort_at) &&
+                    PinState(at_rise).step_en == 0,
+                "planted: the snapshot does not show the enable-low phase of the abort");
     bench.check(bench.pins() == at_rise, "planted: frozen pins moved while hung");
   } else {
     const PinState live(bench.pins());
@@ -322,6 +357,7 @@ int main(int argc, char** argv) {
                 "planted: second hang not HANG_CYC cycles after the condition came back");
     bench.check(bench.hang(), "planted: second hang not held");
     check_stuck_state(bench, bench.pins(), 1, "second hang");
+    if (rises.size() == 2) check_frozen_phase(bench, bench.pins(), rises[1] - 1, "second hang");
     if (rises.size() == 2 && starts.size() >= 2)
       std::printf("condition from %llu and %llu; hang from %llu and %llu\n",
                   (unsigned long long)starts[0], (unsigned long long)starts.back(),

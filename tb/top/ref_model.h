@@ -1,5 +1,6 @@
 // Reference models from the specification: start validation, chunk plan and memory image of a copy,
-// the arbiter's pending bits, states and round-robin grant order, and the latency formulas.
+// the arbiter's divider phase, pending bits, states and round-robin grant order, and the latency
+// formulas.
 #pragma once
 
 #include <algorithm>
@@ -29,7 +30,12 @@ inline const char* status_name(unsigned status) {
   return kNames[status & 7];
 }
 
-// Validation of the start cycle, first match wins; kStNone means the copy runs.
+// Control state of a channel in its validation cycle (interfaces spec, Shared definitions).
+constexpr unsigned kCtlIdle = 0;
+constexpr unsigned kCtlCheck = 5;
+
+// Validation of the registered command in the CHECK cycle, first match wins; `abort` is an abort
+// in the start cycle or in the CHECK cycle. kStNone means the copy runs.
 inline unsigned validate_start(uint32_t src, uint32_t dst, uint64_t count, bool abort,
                                unsigned word_bytes) {
   const uint64_t space = 1ULL << 32;
@@ -173,26 +179,57 @@ class ArbModel {
   unsigned gate_div_;
 };
 
-// Latency formulas of the specification ("Latency"), with at most `waits` wait states in any one
-// tenure; zero-wait slave and cg_en high.
-inline unsigned arb_period(unsigned gate_div, unsigned burst_max, unsigned waits) {
+// Latency bounds ("Latency"), for every pattern of cg_en. The only premise is the tenure length:
+// T = B + 1 + W with at most W wait states in any one tenure (W = 0 at a zero-wait slave).
+// P = max(3D, T + D): sample, GRANT and pulse, or the owner's release at g + T + 1 missed by an
+// enabled cycle at g + T, the next one D later. F = max(3D, T + D - 1) where a third channel can
+// be the previous owner (NREQ 4 and up, or 3 with GATE_DIV 2 and up), else 3D.
+inline unsigned latency_round(unsigned gate_div, unsigned burst_max, unsigned waits) {
+  const unsigned tenure = burst_max + 1 + waits;
+  return std::max(3 * gate_div, tenure + gate_div);
+}
+
+inline bool first_round_waits_owner(unsigned nreq, unsigned gate_div) {
+  return nreq >= 4 || (nreq == 3 && gate_div >= 2);
+}
+
+inline unsigned latency_rg(unsigned nreq, unsigned gate_div, unsigned burst_max, unsigned waits) {
+  const unsigned tenure = burst_max + 1 + waits;
+  const unsigned first_round = first_round_waits_owner(nreq, gate_div)
+                                   ? std::max(3 * gate_div, tenure + gate_div - 1)
+                                   : 3 * gate_div;
+  return (nreq - 1) * latency_round(gate_div, burst_max, waits) + first_round;
+}
+
+inline unsigned latency_ai(unsigned nreq, unsigned gate_div, unsigned burst_max, unsigned waits) {
+  // An abort in OWN: the data phases it lets complete, with their wait states, and one cycle.
+  const unsigned own_case = 2 + waits;
+  const unsigned tenure = burst_max + 1 + waits;
+  if (nreq == 1) return std::max(2 * gate_div + 1, own_case);
+  return std::max(2 * gate_div + 1, tenure + gate_div);
+}
+
+// Steady-gating figures: cg_en high from T + D cycles before the request (or the abort), so every
+// enabled cycle lies on one grid of D and P = D * max(3, ceil((T + 1) / D)).
+inline unsigned steady_round(unsigned gate_div, unsigned burst_max, unsigned waits) {
   const unsigned steps = (burst_max + 2 + waits + gate_div - 1) / gate_div;
   return gate_div * std::max(3u, steps);
 }
 
-// The first round waits for a third channel's tenure only at NREQ 4 and up, or 3 with GATE_DIV 2 up.
-inline unsigned latency_rg(unsigned nreq, unsigned gate_div, unsigned burst_max, unsigned waits) {
-  const unsigned period = arb_period(gate_div, burst_max, waits);
-  const bool first_waits_owner = (nreq >= 4) || (nreq == 3 && gate_div >= 2);
-  const unsigned first_round =
-      first_waits_owner ? std::max(3 * gate_div, period - gate_div) : 3 * gate_div;
+inline unsigned steady_latency_rg(unsigned nreq, unsigned gate_div, unsigned burst_max,
+                                  unsigned waits) {
+  const unsigned period = steady_round(gate_div, burst_max, waits);
+  const unsigned first_round = first_round_waits_owner(nreq, gate_div)
+                                   ? std::max(3 * gate_div, period - gate_div)
+                                   : 3 * gate_div;
   return (nreq - 1) * period + first_round;
 }
 
-inline unsigned latency_ai(unsigned nreq, unsigned gate_div, unsigned burst_max, unsigned waits) {
+inline unsigned steady_latency_ai(unsigned nreq, unsigned gate_div, unsigned burst_max,
+                                  unsigned waits) {
   const unsigned own_case = 2 + waits;
   if (nreq == 1) return std::max(2 * gate_div + 1, own_case);
-  return std::max(arb_period(gate_div, burst_max, waits) - gate_div + 1, own_case);
+  return std::max(steady_round(gate_div, burst_max, waits) - gate_div + 1, own_case);
 }
 
 }  // namespace zdma_tb

@@ -6,7 +6,7 @@ TB_TOP_RTL := rtl/zdma_top.f rtl/zdma_defs.vh \
   $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/zdma_top.f)
 # Bound checkers that carry their own bind statement.
 TB_TOP_SVA := sva/zdma_arb_chk.sv sva/zdma_req_hs_chk.sv sva/zdma_hang_mon_chk.sv \
-  sva/zdma_chan_chk.sv sva/zdma_top_chk.sv
+  sva/zdma_chan_chk.sv sva/zdma_top_chk.sv sva/zdma_pair_chk.sv sva/zdma_top_pair_bind.sv
 
 # $(1) build name, $(2) NREQ, $(3) GATE_DIV, $(4) HDATA_W, $(5) BURST_MAX
 define TB_TOP_CONFIG
@@ -21,6 +21,14 @@ $(TB_TOP_BUILD)/$(1)/Vzdma_top: $(TB_TOP_CPP) $(TB_TOP_HDRS) $(TB_TOP_RTL) $(TB_
 	  > $(TB_TOP_BUILD)/$(1).log 2>&1 || (tail -n 40 $(TB_TOP_BUILD)/$(1).log; exit 1)
 TEST_BINS += $(TB_TOP_BUILD)/$(1)/Vzdma_top
 TB_TOP_BINS += $(TB_TOP_BUILD)/$(1)/Vzdma_top
+endef
+
+# The same harness for a synthesized netlist at the defaults: no bound checker, and the harness
+# reads only zdma_top's ports. $(call tb_top_gate_level,build folder,Verilator sources)
+define tb_top_gate_level
+	@mkdir -p $(1)
+	$(VERILATOR) $(VL_TB_FLAGS) --top-module zdma_top -CFLAGS "-DZDMA_TB_GATE_LEVEL=1" \
+	  -Mdir $(1) -o Vzdma_top $(2) $(TB_TOP_CPP) > $(1).log 2>&1 || (tail -n 40 $(1).log; exit 1)
 endef
 
 TB_TOP_BINS :=

@@ -179,7 +179,7 @@ void test_max_count(TopEnv& env, const Args&) {
               "every word of the longest transfer copied");
 }
 
-// Validation endings: no request, no bus traffic, the ending the cycle after the start.
+// Validation endings: no request, no bus traffic, the ending two cycles after the start.
 struct BadStart {
   uint32_t src;
   uint32_t dst;
@@ -281,6 +281,84 @@ void test_start_busy(TopEnv& env, const Args&) {
   env.require(env.stats().endings[kStOk] == (other != 0 ? 3u : 2u), "every accepted copy ends OK");
 }
 
+// The validation cycle CHECK (start in t, CHECK in t+1, ending or need in t+2): an abort in
+// CHECK ends the transfer ABORTED in t+2 with no request, unless the command fails validation,
+// which comes first; a start in CHECK is ignored and flagged from t+2.
+void test_check_cycle(TopEnv& env, const Args&) {
+  env.begin();
+  const uint32_t base = window(0);
+  const unsigned wb = env.wb();
+  auto idle = [&] { env.run_until([&] { return !env.busy(0); }, 100000, "channel 0 idle"); };
+  // Runs a start in t and the given stimulus in CHECK, and returns the pins of t+2.
+  auto run_case = [&](uint32_t src, uint32_t dst, uint32_t count, bool abort_check,
+                      bool start_check) {
+    idle();
+    env.start(0, src, dst, count);
+    env.step();
+    env.require(env.busy(0), "busy high in the CHECK cycle");
+    if (start_check) env.start(0, base + 0x3000, base + kHalf + 0x3000, 3);
+    if (abort_check) env.abort(0);
+    env.step();
+    return env.now().out[0];
+  };
+  const uint64_t grants = env.stats().grants;
+
+  // Abort in CHECK of a valid command.
+  uint64_t check_aborts = env.stats().abort_phase[kAbCheck];
+  ChanOut out = run_case(base, base + kHalf, 24, true, false);
+  env.require(!out.busy && out.done && !out.error && out.status == kStAborted,
+              "abort in CHECK: done ABORTED in t+2");
+  env.step();  // the checker takes the ending of t+2
+  env.require(env.checker().last_abort_latency() == 1, "abort in CHECK: abort-to-idle 1 cycle");
+  env.require(env.stats().abort_phase[kAbCheck] == check_aborts + 1,
+              "the checker took the abort as one in CHECK");
+  env.run(6);
+  env.require(env.stats().grants == grants, "abort in CHECK: no request, no grant");
+
+  // Validation comes first: a zero count or a misaligned source aborted in CHECK.
+  out = run_case(base, base + kHalf, 0, true, false);
+  env.require(!out.busy && out.done && out.status == kStZero, "zero count aborted in CHECK: ZERO");
+  out = run_case(base + 1, base + kHalf, 8, true, false);
+  env.require(!out.busy && out.error && out.status == kStMisaligned,
+              "misaligned command aborted in CHECK: MISALIGNED");
+  out = run_case(0u - 2 * wb, base + kHalf, 8, true, false);
+  env.require(!out.busy && out.error && out.status == kStRange,
+              "range command aborted in CHECK: RANGE");
+
+  // A start in the ending cycle t+2 of an abort in CHECK is accepted and copies.
+  run_case(base, base + kHalf, 24, true, false);
+  env.require(!env.busy(0), "busy low in the ending cycle");
+  env.start(0, base + 0x1000, base + kHalf + 0x1000, 20);
+  env.step();
+  env.require(env.busy(0), "a start in the ending cycle is accepted");
+  env.wait_idle();
+  env.require(env.stats().endings[kStOk] == 1, "that copy ends OK");
+
+  // Start in CHECK: ignored and flagged from t+2; the first command is copied.
+  const uint64_t ignored = env.stats().start_ignored;
+  out = run_case(base + 0x2000, base + kHalf + 0x2000, 20, false, true);
+  env.require(out.busy && out.start_ignored, "start in CHECK: start_ignored from t+2, busy held");
+  env.require(env.stats().start_ignored == ignored + 1, "the checker saw the start ignored");
+  env.wait_idle();
+  env.require(env.stats().endings[kStOk] == 2, "the transfer started before CHECK ends OK");
+  env.require(env.now().out[0].start_ignored, "start_ignored holds after the ending");
+
+  // Start and abort together in CHECK: the start is ignored, the abort taken.
+  check_aborts = env.stats().abort_phase[kAbCheck];
+  out = run_case(base + 0x4000, base + kHalf + 0x4000, 20, true, true);
+  env.require(!out.busy && out.done && out.status == kStAborted && out.start_ignored,
+              "start and abort in CHECK: ABORTED, start flagged ignored");
+  env.require(env.stats().abort_phase[kAbCheck] == check_aborts + 1, "abort in CHECK counted");
+
+  // A later accepted start clears start_ignored.
+  idle();
+  env.start(0, base + 0x5000, base + kHalf + 0x5000, 4);
+  env.step();
+  env.require(!env.now().out[0].start_ignored, "an accepted start clears start_ignored");
+  env.wait_idle();
+  env.require(env.stats().endings[kStOk] == 3, "the last copy ends OK");
+}
+
 // HRESP ERROR on the first, a middle or the last beat of a read or a write burst.
 void test_bus_error(TopEnv& env, const Args& args) {
   env.begin();
@@ -358,7 +436,8 @@ void test_abort(TopEnv& env, const Args& args) {
       const uint32_t chunk_base = pred.write ? dst : src;
       bool now = false;
       switch (phase) {
-        case kAbBeforeReq: now = cyc == accept + 1; break;
+        case kAbCheck: now = cyc == accept + 1; break;
+        case kAbBeforeReq: now = cyc == accept + 2; break;
         case kAbInReq: now = cyc == accept + first_req; break;
         case kAbBetween: now = pred.released[0]; break;
         case kAbWaitEnLow: now = waiting && !pred.step_en && !pred.taken[0]; break;
@@ -400,12 +479,13 @@ void test_abort(TopEnv& env, const Args& args) {
               "the channel copies again after the abort");
 }
 
-// All channels request in one cycle; the last one waits 3D + (N-1)P. Swept over the divider phase.
+// All channels request in one cycle with cg_en high from reset (steady gating); the last one waits
+// 3D + (N-1)P of the steady-gating figure. Swept over the divider phase.
 void test_all_at_once(TopEnv& env, const Args&) {
   const unsigned nreq = env.nreq();
   const unsigned div = env.params().gate_div;
   const unsigned burst = env.params().burst_max;
-  const unsigned bound = latency_rg(nreq, div, burst, 0);
+  const unsigned bound = steady_latency_rg(nreq, div, burst, 0);
   uint64_t best = 0;
   std::vector<GrantEvent> best_log;
   uint64_t best_release = 0;
@@ -444,17 +524,21 @@ void test_all_at_once(TopEnv& env, const Args&) {
         static_cast<unsigned long long>(event.cycle),
         static_cast<unsigned long long>(event.latency));
   }
-  std::printf("worst request-to-grant %llu, formula L_RG %u\n",
-              static_cast<unsigned long long>(best), bound);
-  env.require(best == bound, "the last of the requesters waits exactly L_RG");
+  env.require(env.checker().cg_high_since_reset(), "premise: cg_en high from reset");
+  std::printf(
+      "worst request-to-grant %llu, steady-gating figure %u (premise: cg_en high from reset, "
+      "so every enabled cycle is on one grid of GATE_DIV); bound for any cg_en L_RG %u\n",
+      static_cast<unsigned long long>(best), bound, latency_rg(nreq, div, burst, 0));
+  env.require(best == bound, "the last of the requesters waits exactly the steady-gating figure");
 }
 
-// Request-to-grant: the scenario of the specification, swept over the start offsets.
+// Request-to-grant with cg_en high from reset (steady gating): the scenario of the specification,
+// swept over the start offsets.
 void test_latency_rg(TopEnv& env, const Args&) {
   const unsigned nreq = env.nreq();
   const unsigned div = env.params().gate_div;
   const unsigned burst = env.params().burst_max;
-  const unsigned bound = latency_rg(nreq, div, burst, 0);
+  const unsigned bound = steady_latency_rg(nreq, div, burst, 0);
   uint64_t best = 0;
   std::string best_text;
   auto run_case = [&](unsigned lead, unsigned offset_mid, unsigned offset_target) {
@@ -487,17 +571,22 @@ void test_latency_rg(TopEnv& env, const Args&) {
     for (unsigned mid = 1; mid <= span; mid++)
       for (unsigned target = mid; target <= mid + span; target++) run_case(0, mid, target);
   }
-  std::printf("request-to-grant: worst measured %llu cycles at %s; formula L_RG %u\n",
-              static_cast<unsigned long long>(best), best_text.c_str(), bound);
-  env.require(best == bound, "the directed scenario reaches L_RG");
+  env.require(env.checker().cg_high_since_reset(), "premise: cg_en high from reset");
+  std::printf(
+      "request-to-grant, premise cg_en high from reset (steady gating): worst measured %llu "
+      "cycles at %s; steady-gating figure %u (bound for any cg_en L_RG %u)\n",
+      static_cast<unsigned long long>(best), best_text.c_str(), bound,
+      latency_rg(nreq, div, burst, 0));
+  env.require(best == bound, "the directed scenario reaches the steady-gating figure");
 }
 
-// Abort-to-idle: abort in the cycle after the sample while another channel's B-beat tenure runs.
+// Abort-to-idle with cg_en high from reset (steady gating): abort in the cycle after the sample
+// while another channel's B-beat tenure runs.
 void test_latency_ai(TopEnv& env, const Args&) {
   const unsigned nreq = env.nreq();
   const unsigned div = env.params().gate_div;
   const unsigned burst = env.params().burst_max;
-  const unsigned bound = latency_ai(nreq, div, burst, 0);
+  const unsigned bound = steady_latency_ai(nreq, div, burst, 0);
   uint64_t best = 0;
   for (unsigned offset = 0; offset < 3 * div + burst + 6; offset++) {
     env.begin();
@@ -520,9 +609,209 @@ void test_latency_ai(TopEnv& env, const Args&) {
     env.require(env.stats().lai_count == before + 1, "the abort after the sample was taken");
     if (env.stats().lai_max > best) best = env.stats().lai_max;
   }
-  std::printf("abort-to-idle: worst measured %llu cycles; formula L_AI %u\n",
-              static_cast<unsigned long long>(best), bound);
-  env.require(best == bound, "the directed scenario reaches L_AI");
+  env.require(env.checker().cg_high_since_reset(), "premise: cg_en high from reset");
+  std::printf(
+      "abort-to-idle, premise cg_en high from reset (steady gating): worst measured %llu "
+      "cycles; steady-gating figure %u (bound for any cg_en L_AI %u)\n",
+      static_cast<unsigned long long>(best), bound, latency_ai(nreq, div, burst, 0));
+  env.require(best == bound, "the directed scenario reaches the steady-gating figure");
+}
+
+// ---------------------------------------------------------------------------------------------
+// Latency bounds for any cg_en pattern, reached with patterns from the bounds' derivation.
+
+// Enabled cycles GATE_DIV apart, the most the divider allows, except one `after_grant` cycles
+// after each grant pulse (0: none) and, with `on_last_own`, one on the owner's last OWN cycle, so
+// that the release in the next cycle waits a whole GATE_DIV for the grant pulse. cg_en low in
+// cycle c makes cycle c+1 enabled; cg_en high lets the divider run on.
+struct GatePattern {
+  unsigned after_grant = 0;
+  bool on_last_own = false;
+  std::string text() const {
+    std::string out = "enabled cycles GATE_DIV apart";
+    if (after_grant) out += ", one " + std::to_string(after_grant) + " after each grant pulse";
+    if (on_last_own) out += ", one on each owner's last OWN cycle";
+    return out;
+  }
+};
+
+std::vector<GatePattern> gate_patterns(unsigned gate_div) {
+  std::vector<GatePattern> patterns;
+  for (unsigned after = 0; after < gate_div; after++)
+    for (int last_own = 0; last_own < 2; last_own++)
+      patterns.push_back(GatePattern{after, last_own != 0});
+  return patterns;
+}
+
+class GateDriver {
+ public:
+  GateDriver(const GatePattern& pattern, uint64_t origin) : pattern_(pattern), origin_(origin) {}
+  // First in a cycle's hook: sets cg_en of this cycle from the reference model's prediction.
+  void drive(TopEnv& env) {
+    const Prediction& pred = env.pred();
+    const uint64_t cyc = env.cycle();
+    if (pred.gnt >= 0 && pattern_.after_grant > 0) enable_at_ = cyc + pattern_.after_grant;
+    bool low = enable_at_ == cyc + 1;
+    // A zero-wait tenure of N beats owns the bus from first_own to first_own + N.
+    if (pattern_.on_last_own && pred.owner >= 0 && !pred.handback &&
+        cyc + 1 == pred.first_own + pred.beats)
+      low = true;
+    env.set_cg(!low);
+    if (cyc >= origin_) {
+      cg_.push_back(low ? '0' : '1');
+      en_.push_back(pred.step_en ? '^' : '.');
+    }
+  }
+  // cg_en and the step enable over cycles [from, to] (absolute), as two strings.
+  std::string window(uint64_t from, uint64_t to) const {
+    if (from < origin_ || to < from || to - origin_ >= cg_.size()) return "(window not recorded)";
+    const size_t first = from - origin_;
+    const size_t count = to - from + 1;
+    return "cg_en " + cg_.substr(first, count) + "\n    step_en " + en_.substr(first, count);
+  }
+
+ private:
+  GatePattern pattern_;
+  uint64_t origin_;
+  uint64_t enable_at_ = 0;
+  std::string cg_;
+  std::string en_;
+};
+
+struct WorstCase {
+  uint64_t value = 0;
+  std::string what;
+  std::string window;
+};
+
+void keep_worst_grant(TopEnv& env, const GateDriver& driver, const std::string& what,
+                      WorstCase& worst) {
+  for (const GrantEvent& event : env.checker().grant_log())
+    if (event.waits == 0 && event.latency > worst.value) {
+      worst.value = event.latency;
+      worst.what = what + ", channel " + std::to_string(event.chan) + " granted " +
+                   std::to_string(event.latency) + " cycles after its REQ";
+      worst.window = driver.window(event.cycle - event.latency, event.cycle);
+    }
+}
+
+// Request-to-grant for any cg_en: all channels at once swept over the divider phase, and where the
+// first round can wait for a third channel's tenure, the specification's scenario swept over the
+// start offsets; each under every pattern of gate_patterns. Every grant is also checked against
+// L_RG by the checker.
+void test_latency_rg_any_cg(TopEnv& env, const Args&) {
+  const unsigned nreq = env.nreq();
+  const unsigned div = env.params().gate_div;
+  const unsigned burst = env.params().burst_max;
+  const unsigned bound = latency_rg(nreq, div, burst, 0);
+  const unsigned tenure = burst + 1;
+  WorstCase worst;
+  unsigned runs = 0;
+  for (const GatePattern& pattern : gate_patterns(div)) {
+    for (unsigned lead = 0; lead < 2 * div; lead++) {
+      env.begin();
+      env.run(lead);
+      env.checker().clear_grant_log();
+      const uint64_t origin = env.cycle();
+      GateDriver driver(pattern, origin);
+      env.on_cycle = [&](TopEnv& self) {
+        driver.drive(self);
+        if (self.cycle() == origin)
+          for (unsigned chan = 0; chan < nreq; chan++)
+            self.start(chan, window(chan), window(chan) + kHalf, burst);
+      };
+      env.step();
+      env.wait_idle();
+      env.on_cycle = nullptr;
+      runs++;
+      keep_worst_grant(env, driver,
+                       "all at once, lead " + std::to_string(lead) + ", " + pattern.text(), worst);
+    }
+  }
+  if (first_round_waits_owner(nreq, div) && tenure + div - 1 > 3 * div) {
+    const unsigned span = 3 * div + 8;
+    for (const GatePattern& pattern : gate_patterns(div)) {
+      for (unsigned mid = 1; mid <= span; mid++) {
+        for (unsigned target = mid; target <= mid + span; target++) {
+          env.begin();
+          env.checker().clear_grant_log();
+          const uint64_t origin = env.cycle();
+          GateDriver driver(pattern, origin);
+          env.on_cycle = [&](TopEnv& self) {
+            driver.drive(self);
+            const uint64_t rel = self.cycle() - origin;
+            if (rel == 0) self.start(nreq - 1, window(nreq - 1), window(nreq - 1) + kHalf, burst);
+            for (unsigned chan = 1; chan + 1 < nreq; chan++)
+              if (rel == mid) self.start(chan, window(chan), window(chan) + kHalf, burst);
+            if (rel == target) self.start(0, window(0), window(0) + kHalf, burst);
+          };
+          env.run(target + 1);
+          env.wait_idle();
+          env.on_cycle = nullptr;
+          runs++;
+          keep_worst_grant(env, driver,
+                           "offsets " + std::to_string(mid) + ", " + std::to_string(target) +
+                               ", " + pattern.text(),
+                           worst);
+        }
+      }
+    }
+  }
+  std::printf("request-to-grant, any cg_en (%u runs): measured %llu, formula L_RG %u\n", runs,
+              static_cast<unsigned long long>(worst.value), bound);
+  std::printf("  worst at %s\n    %s\n", worst.what.c_str(), worst.window.c_str());
+  std::printf("  (steady-gating figure %u)\n", steady_latency_rg(nreq, div, burst, 0));
+  env.require(worst.value == bound, "a cg_en pattern reaches L_RG");
+}
+
+// Abort-to-idle for any cg_en: another channel's B-beat tenure, this channel sampled after it and
+// aborted the cycle after the sample, swept over the start offset under every pattern.
+void test_latency_ai_any_cg(TopEnv& env, const Args&) {
+  const unsigned nreq = env.nreq();
+  const unsigned div = env.params().gate_div;
+  const unsigned burst = env.params().burst_max;
+  const unsigned bound = latency_ai(nreq, div, burst, 0);
+  WorstCase worst;
+  unsigned runs = 0;
+  for (const GatePattern& pattern : gate_patterns(div)) {
+    for (unsigned offset = 0; offset < 3 * div + burst + 6; offset++) {
+      env.begin();
+      const uint64_t before = env.stats().lai_count;
+      const uint64_t origin = env.cycle();
+      GateDriver driver(pattern, origin);
+      bool fired = false;
+      uint64_t abort_at = 0;
+      env.on_cycle = [&](TopEnv& self) {
+        driver.drive(self);
+        const uint64_t rel = self.cycle() - origin;
+        if (nreq > 1 && rel == 0) self.start(1, window(1), window(1) + kHalf, burst);
+        if (rel == offset) self.start(0, window(0), window(0) + kHalf, burst);
+        const Prediction& pred = self.pred();
+        if (!fired && rel > offset && pred.hs[0] == kHsWait && pred.taken[0]) {
+          self.abort(0);
+          fired = true;
+          abort_at = self.cycle();
+        }
+      };
+      env.run(offset + 2);
+      env.wait_idle();
+      env.on_cycle = nullptr;
+      runs++;
+      env.require(env.stats().lai_count == before + 1, "the abort after the sample was taken");
+      const uint64_t value = env.checker().last_abort_latency();
+      if (value > worst.value) {
+        worst.value = value;
+        worst.what = "offset " + std::to_string(offset) + ", " + pattern.text() +
+                     ", abort in the cycle after the sample";
+        worst.window = driver.window(abort_at, abort_at + value);
+      }
+    }
+  }
+  std::printf("abort-to-idle, any cg_en (%u runs): measured %llu, formula L_AI %u\n", runs,
+              static_cast<unsigned long long>(worst.value), bound);
+  std::printf("  worst at %s\n    %s\n", worst.what.c_str(), worst.window.c_str());
+  std::printf("  (steady-gating figure %u)\n", steady_latency_ai(nreq, div, burst, 0));
+  env.require(worst.value == bound, "a cg_en pattern reaches L_AI");
 }
 
 // Bus utilisation (data beats per cycle), a measurement with no pass threshold.
@@ -743,7 +1032,10 @@ class RandomTraffic {
           env_.abort(chan);  // ignored while not busy
         continue;
       }
-      if (!stopping_ && env_.chance(cfg_.busy_start_prob))
+      // The CHECK cycle after an accepted start: an abort or a start aimed at it.
+      const bool check_cycle = env_.cycle() == started_[chan] + 1;
+      if (check_cycle && check_abort_[chan]) env_.abort(chan);
+      if (!stopping_ && (env_.chance(cfg_.busy_start_prob) || (check_cycle && check_start_[chan])))
         env_.start(chan, static_cast<uint32_t>(env_.rng()()), static_cast<uint32_t>(env_.rng()()),
                    static_cast<uint32_t>(env_.random(100)));
       if (target_[chan] < 0 && env_.chance(cfg_.abort_prob))
@@ -782,6 +1074,9 @@ class RandomTraffic {
     const unsigned wb = env_.wb();
     const uint32_t base = window(chan);
     clear_errors(chan);
+    started_[chan] = env_.cycle();
+    check_abort_[chan] = env_.chance(0.03);
+    check_start_[chan] = env_.chance(0.03);
     if (env_.random(100) < cfg_.bad_pct) {
       const uint64_t kind = env_.random(4);
       uint32_t src = base + static_cast<uint32_t>(env_.random(kHalf / wb)) * wb;
@@ -849,6 +1144,9 @@ class RandomTraffic {
   bool cg_ = true;
   unsigned reset_left_ = 0;
   int target_[kMaxReq];
+  uint64_t started_[kMaxReq] = {};
+  bool check_abort_[kMaxReq] = {};
+  bool check_start_[kMaxReq] = {};
   std::vector<uint32_t> errors_[kMaxReq];
 };
 
@@ -897,6 +1195,8 @@ int main(int argc, char** argv) {
         test_range(env, args);
       else if (test == "start_busy")
         test_start_busy(env, args);
+      else if (test == "check_cycle")
+        test_check_cycle(env, args);
       else if (test == "bus_error")
         test_bus_error(env, args);
       else if (test == "abort")
@@ -907,6 +1207,10 @@ int main(int argc, char** argv) {
         test_latency_rg(env, args);
       else if (test == "latency_ai")
         test_latency_ai(env, args);
+      else if (test == "latency_rg_any_cg")
+        test_latency_rg_any_cg(env, args);
+      else if (test == "latency_ai_any_cg")
+        test_latency_ai_any_cg(env, args);
       else if (test == "utilisation")
         test_utilisation(env, args);
       else if (test == "reset_in_op")

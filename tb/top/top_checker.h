@@ -1,7 +1,9 @@
-// Cycle checker of zdma_top against the specification: requesters and arbiter (state read from
-// frozen_state), tenures and beats on the bus, the copy, endings, status levels and latency.
+// Cycle checker of zdma_top against the specification: start validation in the CHECK cycle,
+// requesters and arbiter with its divider phase (state read from frozen_state), tenures and beats
+// on the bus, the copy, endings, status levels and the latency bounds on every grant and abort.
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <limits>
@@ -52,6 +54,8 @@ struct TopState {
   unsigned winner = 0;
   unsigned pointer = 0;
   uint32_t pending = 0;
+  unsigned phase = 0;
+  bool step_en = false;
 };
 
 struct CycleRec {
@@ -71,6 +75,7 @@ struct CycleRec {
 };
 
 enum AbortPhase : unsigned {
+  kAbCheck,
   kAbBeforeReq,
   kAbBetween,
   kAbInReq,
@@ -87,7 +92,8 @@ enum AbortPhase : unsigned {
 };
 
 inline const char* abort_phase_name(unsigned phase) {
-  static const char* const kNames[] = {"before_req",      "between_tenures",  "in_req",
+  static const char* const kNames[] = {"check_cycle",     "before_req",
+                                       "between_tenures", "in_req",
                                        "wait_enable_low", "wait_enable_high", "sample_cycle",
                                        "after_sample",    "grant_cycle",      "first_own_cycle",
                                        "mid_burst",       "last_beat_incr16", "last_data_phase"};
@@ -97,6 +103,7 @@ inline const char* abort_phase_name(unsigned phase) {
 // What the specification fixes about the coming cycle, for stimulus that aims at a phase.
 struct Prediction {
   bool step_en = false;
+  unsigned phase = 0;
   unsigned arb = 0;
   uint32_t pending = 0;
   bool sampling = false;
@@ -127,11 +134,14 @@ struct Stats {
   uint64_t resets_in_op = 0;
   uint64_t data_beats = 0;
   uint64_t grants = 0;
-  uint64_t lrg_max = 0;
+  // Latency measurements, each checked against the bound at the longest tenure of its window.
+  uint64_t lrg_max = 0;  // over windows with zero-wait tenures only (T = B + 1)
   uint64_t lrg_count = 0;
+  uint64_t lrg_count_waits = 0;  // windows with a longer tenure, checked at their own T
   uint64_t lai_max = 0;
   uint64_t lai_count = 0;
-  unsigned max_tenure_waits = 0;
+  uint64_t lai_count_waits = 0;
+  unsigned max_tenure_waits = 0;  // longest tenure of the run, less B + 1
   uint64_t first_req_min = kNever;  // accepted start to the first REQ
   uint64_t first_req_max = 0;
   uint64_t next_req_min = kNever;  // end of a tenure to the channel's next REQ
@@ -142,6 +152,7 @@ struct GrantEvent {
   uint64_t cycle = 0;
   unsigned chan = 0;
   uint64_t latency = 0;
+  unsigned waits = 0;  // the window's tenure length less B + 1
 };
 
 class TopChecker {
@@ -162,8 +173,9 @@ class TopChecker {
   const std::vector<std::string>& failures() const { return failures_; }
   uint64_t first_fail_cycle() const { return first_fail_cycle_; }
   uint64_t progress_cycle() const { return progress_cycle_; }
-  // Latency bounds are checked only while cg_en stayed high since the last reset.
+  // The steady-gating premise of a directed test: cg_en stayed high since the last reset.
   bool cg_high_since_reset() const { return !cg_low_seen_; }
+  uint64_t last_abort_latency() const { return last_lai_; }
   void set_image_check(unsigned chan, bool on) { image_check_[chan] = on; }
   bool chan_active(unsigned chan) const { return chans_[chan].active; }
   unsigned chan_tenures_done(unsigned chan) const { return chans_[chan].tenures_done; }
@@ -209,6 +221,7 @@ class TopChecker {
 
     for (unsigned idx = 0; idx < params_.nreq; idx++) {
       chans_[idx].si_next = chans_[idx].start_ignored;
+      check_validation(idx, rec);
       check_levels(idx, rec);
     }
     for (unsigned idx = 0; idx < params_.nreq; idx++) handle_start(idx, rec);
@@ -304,12 +317,27 @@ class TopChecker {
     uint64_t err_c2 = kNever;
     bool error = false;
     unsigned err_beat = 0;
-    unsigned waits = 0;
     bool dp_active = false;
     unsigned dp_beat = 0;
   };
 
+  struct TenureLen {
+    uint64_t end = 0;
+    unsigned extra = 0;  // cycles beyond B + 1
+  };
+  static constexpr size_t kTenureLog = 4096;
+
   std::string chan_text(unsigned idx) const { return "channel " + std::to_string(idx) + ": "; }
+
+  // W for a measurement from cycle `from` to now: the longest tenure that ended since, less
+  // B + 1. Every tenure that overlaps the window has ended by the grant or the fall of busy.
+  unsigned window_waits(uint64_t from) const {
+    unsigned extra = 0;
+    for (auto entry = tenure_log_.rbegin(); entry != tenure_log_.rend() && entry->end >= from;
+         ++entry)
+      extra = std::max(extra, entry->extra);
+    return extra;
+  }
 
   bool remembered(unsigned idx, uint64_t cyc) const {
     const ChanRef& chan = chans_[idx];
@@ -325,6 +353,7 @@ class TopChecker {
     }
     if (armed_ && busy_any && !in_reset_) stats_.resets_in_op++;
     tenure_ = Tenure();
+    tenure_log_.clear();
     released_chan_ = -1;
     model_.reset();
     armed_ = true;
@@ -376,6 +405,39 @@ class TopChecker {
                     rec.st.arb, rec.st.pending, rec.st.pointer, rec.st.winner, model_.state,
                     model_.pending, model_.pointer, model_.winner, model_.step_en() ? 1 : 0);
       fail(cyc, text);
+    }
+    if (rec.st.phase != model_.phase || rec.st.step_en != model_.step_en()) {
+      std::snprintf(text, sizeof text,
+                    "divider phase/step enable on frozen_state %u/%d, the model has %u/%d "
+                    "[handshake spec, Step enable; hang monitor spec, Frozen pins in zdma_top]",
+                    rec.st.phase, rec.st.step_en ? 1 : 0, model_.phase, model_.step_en() ? 1 : 0);
+      fail(cyc, text);
+    }
+  }
+
+  // The cycles after an accepted start in t: CHECK in t+1 with the requester IDLE, CHECK left in
+  // t+2, and for a command that passed with no abort up to t+2 the requester in REQ in t+3.
+  void check_validation(unsigned idx, const CycleRec& rec) {
+    const uint64_t cyc = rec.cycle;
+    const ChanRef& chan = chans_[idx];
+    if (!chan.active || cyc <= chan.accept || cyc > chan.accept + 3) return;
+    const char* ref = " [channel spec, Pins and endings]";
+    const unsigned ctl = rec.st.ctl[idx];
+    const unsigned hs = rec.st.hs[idx];
+    if (cyc == chan.accept + 1) {
+      if (ctl != kCtlCheck || hs != kHsIdle)
+        fail(cyc, chan_text(idx) + "control state " + std::to_string(ctl) + ", requester " +
+                      std::to_string(hs) + " the cycle after an accepted start; CHECK (" +
+                      std::to_string(kCtlCheck) + ") with the requester IDLE expected" + ref);
+    } else if (cyc == chan.accept + 2) {
+      if (ctl == kCtlCheck || hs != kHsIdle)
+        fail(cyc, chan_text(idx) + "still CHECK, or the requester not IDLE, two cycles after the "
+                                   "start" + std::string(ref));
+      if (chan.end_cycle == cyc && ctl != kCtlIdle)
+        fail(cyc, chan_text(idx) + "control state not IDLE at a validation ending" + ref);
+    } else if (chan.end_cycle == kNever && !chan.abort_seen && hs != kHsReq) {
+      fail(cyc, chan_text(idx) +
+                    "requester not in REQ three cycles after the start of a valid command" + ref);
     }
   }
 
@@ -465,14 +527,19 @@ class TopChecker {
     progress_cycle_ = cyc;
     if (chan.abort_seen) {
       const uint64_t value = cyc - chan.abort_cycle;
+      const unsigned waits = window_waits(chan.abort_cycle);
+      last_lai_ = value;
       stats_.lai_count++;
-      if (value > stats_.lai_max) stats_.lai_max = value;
-      const unsigned bound =
-          latency_ai(params_.nreq, params_.gate_div, params_.burst_max, stats_.max_tenure_waits);
-      if (!cg_low_seen_ && value > bound)
+      if (waits > 0)
+        stats_.lai_count_waits++;
+      else if (value > stats_.lai_max)
+        stats_.lai_max = value;
+      const unsigned bound = latency_ai(params_.nreq, params_.gate_div, params_.burst_max, waits);
+      if (value > bound)
         fail(cyc, chan_text(idx) + "abort-to-idle " + std::to_string(value) +
-                      " cycles exceeds L_AI " + std::to_string(bound) +
-                      " [latency spec, Abort-to-idle]");
+                      " cycles exceeds L_AI " + std::to_string(bound) + " (T = B + 1 + " +
+                      std::to_string(waits) + " from the tenures since the abort, any cg_en) " +
+                      "[latency spec, Abort-to-idle]");
     }
     if (chan.plan.empty() || !image_check_[idx]) return;
     // Destination against the chunk-by-chunk image: copied words equal it, untouched words kept
@@ -526,9 +593,11 @@ class TopChecker {
     chan.dst = in.dst;
     chan.count = in.count;
     progress_cycle_ = cyc;
+    // The command and the abort of this cycle are registered and validated in CHECK (cycle + 1);
+    // an abort in CHECK is taken in handle_abort. A validation ending is posted in cycle + 2.
     const unsigned verdict = validate_start(in.src, in.dst, in.count, in.abort, wb_);
     if (verdict != kStNone) {
-      chan.end_cycle = cyc + 1;
+      chan.end_cycle = cyc + 2;
       chan.end_status = verdict;
     } else {
       chan.plan = chunk_plan(in.src, in.dst, in.count, wb_, params_.burst_max);
@@ -554,6 +623,13 @@ class TopChecker {
     chan.abort_seen = true;
     chan.abort_cycle = cyc;
     unsigned phase = kAbBeforeReq;
+    if (cyc == chan.accept + 1) {
+      // Abort in CHECK: ABORTED in the next cycle unless the command already failed validation,
+      // which comes first in the order of the checks.
+      if (chan.end_cycle == kNever) set_end(chan, cyc + 1);
+      stats_.abort_phase[kAbCheck]++;
+      return;
+    }
     switch (rec.st.hs[idx]) {
       case kHsIdle:
         phase = (chan.tenures_done == 0 && !chan.in_tenure) ? kAbBeforeReq : kAbBetween;
@@ -608,7 +684,7 @@ class TopChecker {
     if (rec.st.hs[idx] != kHsReq) return;
     ChanRef& chan = chans_[idx];
     progress_cycle_ = cyc;
-    const bool allowed = chan.active && chan.accept < cyc && !chan.in_tenure &&
+    const bool allowed = chan.active && chan.accept + 3 <= cyc && !chan.in_tenure &&
                          chan.tenures_done < 2 * chan.plan.size() &&
                          !(chan.abort_seen && chan.abort_cycle < cyc) &&
                          (chan.end_cycle == kNever || chan.end_cycle > cyc);
@@ -638,15 +714,19 @@ class TopChecker {
     progress_cycle_ = cyc;
     if (chan.req_cycle != kNever) {
       const uint64_t value = cyc - chan.req_cycle;
+      const unsigned waits = window_waits(chan.req_cycle);
       stats_.lrg_count++;
-      if (value > stats_.lrg_max) stats_.lrg_max = value;
-      if (grant_log_.size() < 100000) grant_log_.push_back(GrantEvent{cyc, idx, value});
-      const unsigned bound =
-          latency_rg(params_.nreq, params_.gate_div, params_.burst_max, stats_.max_tenure_waits);
-      if (!cg_low_seen_ && value > bound)
+      if (waits > 0)
+        stats_.lrg_count_waits++;
+      else if (value > stats_.lrg_max)
+        stats_.lrg_max = value;
+      if (grant_log_.size() < 100000) grant_log_.push_back(GrantEvent{cyc, idx, value, waits});
+      const unsigned bound = latency_rg(params_.nreq, params_.gate_div, params_.burst_max, waits);
+      if (value > bound)
         fail(cyc, chan_text(idx) + "request-to-grant " + std::to_string(value) +
-                      " cycles exceeds L_RG " + std::to_string(bound) +
-                      " [latency spec, Request-to-grant]");
+                      " cycles exceeds L_RG " + std::to_string(bound) + " (T = B + 1 + " +
+                      std::to_string(waits) + " from the tenures since the request, any cg_en) " +
+                      "[latency spec, Request-to-grant]");
     }
     if (tenure_.active)
       fail(cyc, "grant while a tenure is still open [handshake spec, Arbiter: ownership]");
@@ -797,7 +877,6 @@ class TopChecker {
         fail(cyc, chan_text(ten.chan) + text);
       }
       if (!rec.resp.hready) {
-        ten.waits++;
         if (rec.resp.hresp) ten.err_c1 = cyc;
       } else {
         completed_now = true;
@@ -850,7 +929,14 @@ class TopChecker {
     chan.in_tenure = false;
     chan.last_end = cyc;
     released_chan_ = static_cast<int>(ten.chan);
-    if (ten.waits > stats_.max_tenure_waits) stats_.max_tenure_waits = ten.waits;
+    // The bounds' premise is the tenure length: T = B + 1 + W, from the grant's next cycle to the
+    // last data phase.
+    const uint64_t length = cyc - ten.first_own + 1;
+    const unsigned extra =
+        length > params_.burst_max + 1 ? static_cast<unsigned>(length - params_.burst_max - 1) : 0;
+    if (tenure_log_.size() >= kTenureLog) tenure_log_.erase(tenure_log_.begin());
+    tenure_log_.push_back(TenureLen{cyc, extra});
+    if (extra > stats_.max_tenure_waits) stats_.max_tenure_waits = extra;
     if (ten.handback) {
       stats_.handbacks++;
     } else {
@@ -864,6 +950,7 @@ class TopChecker {
   void make_prediction(const CycleRec& rec) {
     Prediction pred;
     pred.step_en = model_.step_en();
+    pred.phase = model_.phase;
     pred.arb = model_.state;
     pred.pending = model_.pending;
     pred.sampling = model_.sampling();
@@ -907,6 +994,8 @@ class TopChecker {
   bool image_check_[kMaxReq] = {true, true, true, true, true, true, true, true,
                                 true, true, true, true, true, true, true, true};
   Tenure tenure_;
+  std::vector<TenureLen> tenure_log_;
+  uint64_t last_lai_ = 0;
   int released_chan_ = -1;
   bool armed_ = false;
   bool post_reset_ = false;

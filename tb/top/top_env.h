@@ -1,5 +1,6 @@
 // Test environment of zdma_top: drives the pins cycle by cycle, answers on the AHB port with the
 // slave model, reads the state pins and runs the checker; prints a cycle trace on a failure.
+// It reads only zdma_top's ports; ZDMA_TB_GATE_LEVEL marks a build without the bound checkers.
 #pragma once
 
 #include <verilated.h>
@@ -29,6 +30,11 @@
 #endif
 #ifndef ZDMA_TB_COUNT_W
 #define ZDMA_TB_COUNT_W 16
+#endif
+// 1 for a synthesized netlist: no bound checker (sva/) is built in, so none of their assertions
+// runs; every check of the C++ checker and reference models still runs from the ports.
+#ifndef ZDMA_TB_GATE_LEVEL
+#define ZDMA_TB_GATE_LEVEL 0
 #endif
 
 namespace zdma_tb {
@@ -234,6 +240,14 @@ class TopEnv {
     set_reset(false);
   }
   void begin() {
+    if (!build_noted_) {
+      build_noted_ = true;
+      if (ZDMA_TB_GATE_LEVEL)
+        std::printf(
+            "gate-level build: the bound checkers of sva/ are not in this build, so none of their "
+            "assertions ran; the C++ checker and reference models checked every cycle from the "
+            "ports\n");
+    }
     set_cg(true);
     reset(3);
   }
@@ -293,20 +307,29 @@ class TopEnv {
                   static_cast<unsigned long long>(st.first_req_max),
                   static_cast<unsigned long long>(st.next_req_min == kNever ? 0 : st.next_req_min),
                   static_cast<unsigned long long>(st.next_req_max));
-    const unsigned waits = st.max_tenure_waits;
+    // Every measurement was checked against its bound, whatever cg_en did; the premise is the
+    // tenure length, so a window with a tenure longer than B + 1 is checked at its own T.
+    const unsigned nreq = params_.nreq;
+    const unsigned div = params_.gate_div;
+    const unsigned burst = params_.burst_max;
     std::printf(
-        "L_RG measured max %llu over %llu grants; formula at NREQ %u GATE_DIV %u "
-        "BURST_MAX %u W %u: %u%s\n",
-        static_cast<unsigned long long>(st.lrg_max), static_cast<unsigned long long>(st.lrg_count),
-        params_.nreq, params_.gate_div, params_.burst_max, waits,
-        latency_rg(params_.nreq, params_.gate_div, params_.burst_max, waits),
-        checker_.cg_high_since_reset() ? "" : " (cg_en toggled: bound not checked)");
+        "L_RG checked on %llu grants (%llu with a tenure longer than B + 1 in the window, each "
+        "checked at its own T = B + 1 + W, longest W %u; T is taken from the tenures of each "
+        "window, so none is voided); zero-wait windows: "
+        "measured max %llu, bound L_RG %u at NREQ %u GATE_DIV %u BURST_MAX %u, any cg_en\n",
+        static_cast<unsigned long long>(st.lrg_count),
+        static_cast<unsigned long long>(st.lrg_count_waits), st.max_tenure_waits,
+        static_cast<unsigned long long>(st.lrg_max), latency_rg(nreq, div, burst, 0), nreq, div,
+        burst);
     std::printf(
-        "L_AI measured max %llu over %llu aborts; formula at NREQ %u GATE_DIV %u "
-        "BURST_MAX %u W %u: %u\n",
-        static_cast<unsigned long long>(st.lai_max), static_cast<unsigned long long>(st.lai_count),
-        params_.nreq, params_.gate_div, params_.burst_max, waits,
-        latency_ai(params_.nreq, params_.gate_div, params_.burst_max, waits));
+        "L_AI checked on %llu aborts (%llu with a tenure longer than B + 1 in the window, none "
+        "voided); zero-wait windows: measured max %llu, bound L_AI %u, any cg_en\n",
+        static_cast<unsigned long long>(st.lai_count),
+        static_cast<unsigned long long>(st.lai_count_waits),
+        static_cast<unsigned long long>(st.lai_max), latency_ai(nreq, div, burst, 0));
+    std::printf("bound checkers (sva/): %s\n",
+                ZDMA_TB_GATE_LEVEL ? "not in this gate-level build, their assertions did not run"
+                                   : "built in, assertions on");
   }
 
   // The last cycles around a failure, for the report.
@@ -324,14 +347,17 @@ class TopEnv {
       }
       if (active || params_.nreq <= 4) chans.push_back(idx);
     }
-    std::printf("trace (hs I/R/W/O from frozen_state; en, gnt from the reference arbiter):\n");
-    std::printf(" cycle rst cg en gnt | arb w p pend | HTRANS HADDR    W HB RDY RSP HM |");
+    std::printf(
+        "trace (hs I/R/W/O and ph from frozen_state; en, gnt from the reference arbiter):\n");
+    std::printf(" cycle rst cg en ph gnt | arb w p pend | HTRANS HADDR    W HB RDY RSP HM |");
     for (unsigned idx : chans) std::printf(" c%-2u hs s a b d e st si |", idx);
     std::printf("\n");
     for (uint64_t cyc = first; cyc <= last; cyc++) {
       const CycleRec& rec = ring_[cyc % kRing];
-      std::printf("%6llu  %d   %d  %d %3d | %u %2u %2u %04x | %u      %08x %u %u  %d   %d   %2u |",
-                  static_cast<unsigned long long>(cyc), rec.rst_n, rec.cg_en, rec.step_en, rec.gnt,
+      std::printf("%6llu  %d   %d  %d  %u %3d | %u %2u %2u %04x | %u      %08x %u %u  %d   %d   "
+                  "%2u |",
+                  static_cast<unsigned long long>(cyc), rec.rst_n, rec.cg_en, rec.step_en,
+                  rec.st.phase, rec.gnt,
                   rec.st.arb, rec.st.winner, rec.st.pointer, rec.st.pending, rec.bus.htrans,
                   rec.bus.haddr, rec.bus.hwrite, rec.bus.hburst, rec.resp.hready, rec.resp.hresp,
                   rec.bus.hmaster);
@@ -372,7 +398,8 @@ class TopEnv {
   }
 
   // frozen_state: per channel 8 bits (requester 2, control 3, master 3), then arbiter state 2,
-  // winner 4, pointer 4, pending NREQ ("Frozen pins in zdma_top").
+  // winner 4, pointer 4, pending NREQ, divider phase 3 and step enable 1 ("Frozen pins in
+  // zdma_top").
   void decode_state(TopState& st) const {
     const unsigned nreq = params_.nreq;
     const unsigned base = 8 * nreq;
@@ -385,6 +412,8 @@ class TopEnv {
     st.winner = static_cast<unsigned>(get_field(dut_->frozen_state, base + 2, 4));
     st.pointer = static_cast<unsigned>(get_field(dut_->frozen_state, base + 6, 4));
     st.pending = static_cast<uint32_t>(get_field(dut_->frozen_state, base + 10, nreq));
+    st.phase = static_cast<unsigned>(get_field(dut_->frozen_state, base + 10 + nreq, 3));
+    st.step_en = get_field(dut_->frozen_state, base + 13 + nreq, 1) != 0;
   }
 
   void apply_inputs(const CycleRec& rec) {
@@ -441,6 +470,7 @@ class TopEnv {
   bool cg_en_ = true;
   bool hang_clear_ = false;
   bool checker_armed_ = false;
+  bool build_noted_ = false;
   uint64_t cycle_ = 0;
   uint64_t watchdog_ = 1500;
   uint64_t budget_ = 5000000;
