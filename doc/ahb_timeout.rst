@@ -101,14 +101,20 @@ BLK_ERR1/2        ``s_hreadyout`` 0 then 1, ``s_hresp`` ERROR.
 
 Outside PASS the slave sees ``m_hsel`` 0, ``m_htrans`` IDLE, and ``m_hready`` = its own
 ``m_hreadyout``, so the abandoned data phase goes on at the slave until the slave raises
-HREADYOUT; that response is dropped. The cycle after it, the slave is no longer pending. The block
-returns to PASS from BLOCKED, TO_ERR2 or BLK_ERR2 once the slave is not pending; a transfer
-accepted in the cycle the block leaves for PASS is forwarded. ``blocked`` is high while the slave
-is pending or the block is in any state other than PASS.
+HREADYOUT; that response is dropped, and ``s_hrdata`` is 0 outside PASS. ``m_hwdata`` outside
+PASS holds the write data of the abandoned transfer, so an abandoned write lands with its own
+data. The slave is *pending* from an address phase it accepts (``m_hsel``, ``m_htrans`` NONSEQ or
+SEQ, ``m_hready``) until a cycle with ``m_hready`` high. The block returns to PASS from BLOCKED,
+TO_ERR2 or BLK_ERR2 in the cycle after the slave is no longer pending. A transfer accepted in any
+state other than PASS is answered with ERROR and never forwarded, even in the cycle the slave
+recovers; the first transfer accepted in PASS is forwarded. ``blocked`` is a register, high in
+every state other than PASS.
 
-A data phase thus lasts at most TIMEOUT_CYC + 2 cycles. The slave never sees an address phase
-outside PASS. A transfer accepted during TO_ERR2 (the bus's HREADY is high in that cycle) goes to
-the blocked slave and is answered with ERROR, or forwarded if the slave has recovered.
+The wait counter counts in PASS while the slave is pending and ``m_hreadyout`` is low, and
+restarts at 0 with each data phase. A data phase thus lasts at most TIMEOUT_CYC + 2 cycles. If
+the cycle that completes the count is the first cycle of the slave's own ERROR response (passed
+through in PASS), the block goes straight to TO_ERR2, so the bus sees one two-cycle ERROR and the
+data phase lasts TIMEOUT_CYC + 1 cycles.
 
 Timeout of a read at TIMEOUT_CYC 3 (accepted in cycle a)::
 
@@ -126,10 +132,14 @@ cycle r+1 is forwarded.
 Status pins
 -----------
 
-All are registers reset to 0. ``timeout_flag`` is set in TO_ERR2 and cleared by
-``timeout_clear`` when no timeout is being set in the same cycle (a new timeout wins).
-``timeout_count`` adds one in TO_ERR2, up to 255. ``timeout_addr``, ``timeout_write`` and
-``timeout_master`` take the recorded values of the timed-out transfer in TO_ERR2.
+All are registers reset to 0, updated at the end of the TO_ERR2 cycle (visible from the next).
+``timeout_flag`` is set then and cleared by ``timeout_clear`` when no timeout is being set in the
+same cycle (a new timeout wins). ``timeout_count`` adds one, up to 255. ``timeout_addr``,
+``timeout_write`` and ``timeout_master`` take the values recorded at the timed-out transfer's
+address phase.
+
+State encoding (RTL, for checkers and debug): PASS 0, TO_ERR1 1, BLOCKED 2, TO_ERR2 3, BLK_ERR1
+5, BLK_ERR2 7; bit 1 is the block's own HREADYOUT and bit 0 its own HRESP outside PASS.
 
 Timing
 ------

@@ -10,7 +10,7 @@ ELAB_DIR := $(BUILD)/elab
 
 # The design blocks are linted and elaborated; the test wrapper of the arbiter with its
 # requesters is linted only, as it carries the pair checker.
-LINT_BLOCKS := zdma_arb zdma_chan zdma_hang_mon zdma_top
+LINT_BLOCKS := zdma_arb zdma_chan zdma_hang_mon zdma_top zdma_ahb_timeout
 LINT_WRAPPERS := zdma_arb_pair
 
 # Sources: a block's file list, then any files it needs beyond the list.
@@ -18,6 +18,7 @@ LINT_FLIST_zdma_arb := rtl/zdma_arb.f
 LINT_FLIST_zdma_chan := rtl/zdma_chan.f
 LINT_FLIST_zdma_hang_mon := rtl/zdma_hang_mon.f
 LINT_FLIST_zdma_top := rtl/zdma_top.f
+LINT_FLIST_zdma_ahb_timeout := rtl/zdma_ahb_timeout.f
 LINT_FLIST_zdma_arb_pair := rtl/zdma_arb.f
 LINT_EXTRA_zdma_arb_pair := rtl/zdma_req_hs.v tb/zdma_arb_pair.v
 
@@ -33,6 +34,8 @@ LINT_CORNERS_zdma_hang_mon := 1-23-1 4-50-64 16-158-1 16-158-64
 LINT_PARAMS_zdma_top := NREQ GATE_DIV HDATA_W BURST_MAX HANG_CYC COUNT_W
 LINT_CORNERS_zdma_top := 1-1-64-1-1-16 1-8-32-16-64-1 4-2-32-16-64-16 16-8-64-16-64-16 \
   16-1-32-1-1-8
+LINT_PARAMS_zdma_ahb_timeout := HDATA_W TIMEOUT_CYC
+LINT_CORNERS_zdma_ahb_timeout := 32-2 32-256 32-65535 64-2 64-65535
 LINT_PARAMS_zdma_arb_pair := $(LINT_PARAMS_zdma_arb)
 LINT_CORNERS_zdma_arb_pair := $(LINT_CORNERS_zdma_arb)
 
