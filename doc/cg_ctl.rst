@@ -91,6 +91,16 @@ OFF    0                              to RUN on a wake, force_on or activity, in
                                       cycle
 ====== ============================== ===================================================
 
+Reset puts the controller in RUN with ``gate_en`` high, nothing pending, the phase and the idle
+count at 0: the domain's clock runs through reset, so the domain's own synchronous reset takes
+effect, and the domain has IDLE_CYC cycles before the first step down. The idle count counts
+quiet cycles in RUN in a row (no activity, no ``force_on``, no wake, no pending wake); after the
+IDLE_CYC-th the next cycle is in DIV or OFF, as ``idle_off`` says in that cycle. ``activity`` and
+``force_on`` are levels: in DIV they are read in the last cycle of a period, in OFF in every
+cycle; a short pulse on them in DIV is not held, which is what ``wake`` is for. The first DIV
+cycle is phase 0, so it is a pulse. The mode's unused code goes to RUN: a fault never leaves a
+domain gated.
+
 Mode changes take effect only at a pulse boundary: from DIV only after the last cycle of a
 period, so no period is shortened and no pulse doubled. With ``test_en`` high, ``gclk`` runs every
 cycle; the mode machine goes on as without it. At DIV 1 the DIV mode is RUN with a different
@@ -102,7 +112,12 @@ Wake-on-request
 ``wake_pending[i]`` is set in the cycle after ``wake[i]`` is high, and cleared in the cycle after
 the first pulse in which it is set, unless ``wake[i]`` is high again in that pulse: the domain has
 seen it on a gated edge. The mode machine reads ``wake`` itself as well as ``wake_pending``, so a
-wake acts from the cycle it arrives. While any bit is pending the mode is RUN or on its way to it,
+wake acts from the cycle it arrives. Only ``gate_en`` pulses clear a pending request; a pulse
+forced by ``test_en`` does not.
+
+With the arbiter's GATE_DIV equal to DIV, ``cg_en`` rises in the first DIV cycle (phase 0) and
+falls after the last cycle of a period, so the arbiter's ``step_en`` is high exactly in the
+``gate_en`` cycles while the domain is in DIV. While any bit is pending the mode is RUN or on its way to it,
 and RUN does not step down, so no request is lost while the domain is gated.
 
 Wake latency, from a cycle w with ``wake`` high to the first cycle in RUN (a pulse every cycle):
@@ -116,6 +131,17 @@ DIV                 at most DIV (at phase DIV-1: 1)
 =================== ===================================
 
 So **L_WAKE = max(1, DIV)**, reached from DIV with the wake in phase 0.
+
+Timing
+------
+
+The flow settings define ``ZDMA_SKY130_ICG``; ``gclk`` is a generated clock at the gate cell's
+output, with the period and edges of ``clk``. Every data port has the project's input or output
+delay; ``gclk``, like ``clk``, has none: an output delay on a clock would time the clock as data
+against itself, a hold check that fails by construction. The domain behind ``gclk`` is timed at
+its own registers on the generated clock. ``make elab`` elaborates the core as synthesis builds
+it, with the gate cell read as a black box from the PDK's Liberty, and the gate's simulation
+model on its own, where it must hold exactly one latch.
 
 Verification
 ------------

@@ -10,7 +10,7 @@ ELAB_DIR := $(BUILD)/elab
 
 # The design blocks are linted and elaborated; the test wrapper of the arbiter with its
 # requesters is linted only, as it carries the pair checker.
-LINT_BLOCKS := zdma_arb zdma_chan zdma_hang_mon zdma_top zdma_ahb_timeout
+LINT_BLOCKS := zdma_arb zdma_chan zdma_hang_mon zdma_top zdma_ahb_timeout zdma_cg_ctl
 LINT_WRAPPERS := zdma_arb_pair
 
 # Sources: a block's file list, then any files it needs beyond the list.
@@ -19,6 +19,7 @@ LINT_FLIST_zdma_chan := rtl/zdma_chan.f
 LINT_FLIST_zdma_hang_mon := rtl/zdma_hang_mon.f
 LINT_FLIST_zdma_top := rtl/zdma_top.f
 LINT_FLIST_zdma_ahb_timeout := rtl/zdma_ahb_timeout.f
+LINT_FLIST_zdma_cg_ctl := rtl/zdma_cg_ctl.f
 LINT_FLIST_zdma_arb_pair := rtl/zdma_arb.f
 LINT_EXTRA_zdma_arb_pair := rtl/zdma_req_hs.v tb/zdma_arb_pair.v
 
@@ -36,6 +37,8 @@ LINT_CORNERS_zdma_top := 1-1-64-1-1-16 1-8-32-16-64-1 4-2-32-16-64-16 16-8-64-16
   16-1-32-1-1-8
 LINT_PARAMS_zdma_ahb_timeout := HDATA_W TIMEOUT_CYC
 LINT_CORNERS_zdma_ahb_timeout := 32-2 32-256 32-65535 64-2 64-65535
+LINT_PARAMS_zdma_cg_ctl := NACT NWAKE DIV IDLE_CYC
+LINT_CORNERS_zdma_cg_ctl := 1-1-1-1 1-4-2-16 16-16-8-65535 16-1-8-1 1-16-1-65535 1-4-3-2
 LINT_PARAMS_zdma_arb_pair := $(LINT_PARAMS_zdma_arb)
 LINT_CORNERS_zdma_arb_pair := $(LINT_CORNERS_zdma_arb)
 
@@ -100,6 +103,13 @@ lint-$(1)-$(2): lint-tools lint-files-$(1)
 	  $(addprefix -G ,$(call lint_overrides,$(1),$(2))))
 endef
 
+# The clock-gating controller is elaborated as synthesis builds it: its clock gate is the
+# library's clock-gate cell, read as a black box from the Liberty, because the gate's simulation
+# model holds the one intended latch. That model is elaborated alone and holds exactly one latch.
+LINT_ELAB_PRE_zdma_cg_ctl = read_liberty -lib \
+  $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib;
+LINT_ELAB_ARGS_zdma_cg_ctl := -D ZDMA_SKY130_ICG
+
 # Latches are looked for after proc, before flatten; check -assert then fails on a logic loop,
 # an undriven or a multiply driven net of the flattened design.
 define elab_corner
@@ -107,7 +117,8 @@ ELAB_RUNS += elab-$(1)-$(2)
 .PHONY: elab-$(1)-$(2)
 elab-$(1)-$(2): lint-tools lint-files-$(1)
 	@mkdir -p $(ELAB_DIR)
-	$(YOSYS) -q -l $(ELAB_DIR)/$(1)-$(2).log -p 'read_slang $(call lint_inputs,$(1)) --top $(1) \
+	$(YOSYS) -q -l $(ELAB_DIR)/$(1)-$(2).log -p '$(LINT_ELAB_PRE_$(1)) \
+	  read_slang $(call lint_inputs,$(1)) $(LINT_ELAB_ARGS_$(1)) --top $(1) \
 	  $(addprefix -G ,$(call lint_overrides,$(1),$(2))); hierarchy -check -top $(1); proc; \
 	  select -assert-none t:$$$$dlatch t:$$$$adlatch t:$$$$dlatchsr t:$$$$sr; flatten; \
 	  check -assert'
@@ -117,6 +128,16 @@ $(foreach block,$(LINT_BLOCKS) $(LINT_WRAPPERS),$(foreach corner,$(LINT_CORNERS_
   $(eval $(call lint_corner,$(block),$(corner)))))
 $(foreach block,$(LINT_BLOCKS),$(foreach corner,$(LINT_CORNERS_$(block)),\
   $(eval $(call elab_corner,$(block),$(corner)))))
+
+# The clock gate's simulation model alone: exactly the one intended latch and nothing else.
+ELAB_GATE_SCRIPT := read_slang rtl/zdma_clock_gate.v --top zdma_clock_gate; \
+  hierarchy -check -top zdma_clock_gate; proc; select -assert-count 1 t:$$dlatch; \
+  select -assert-none t:$$adlatch t:$$dlatchsr t:$$sr; check -assert
+ELAB_RUNS += elab-zdma_clock_gate
+.PHONY: elab-zdma_clock_gate
+elab-zdma_clock_gate: lint-tools lint-files-zdma_cg_ctl
+	@mkdir -p $(ELAB_DIR)
+	$(YOSYS) -q -l $(ELAB_DIR)/zdma_clock_gate.log -p '$(ELAB_GATE_SCRIPT)'
 
 lint: lint-format $(LINT_RUNS)
 	@echo "lint passed: $(words $(LINT_RUNS)) corner runs and the format check"

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/zdma_clock_gate.v
+rtl/zdma_cg_ctl.v
