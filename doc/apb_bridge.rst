@@ -115,6 +115,30 @@ in its first data-phase cycle (HWDATA arrives then). The AHB data phase complete
 in which ACCESS samples PREADY high: HREADYOUT is high in that cycle with OKAY and PRDATA, or, with
 PSLVERR, that cycle is the first ERROR cycle and the next the second.
 
+Details
+-------
+
+- HTRANS IDLE or BUSY is not a transfer: OKAY with no wait. Only one AHB transfer is outstanding:
+  the next is accepted no earlier than the cycle the last one completes. ``s_hready`` is trusted
+  to equal ``s_hreadyout`` during the bridge's own data phase, as an AHB-Lite interconnect
+  guarantees.
+- The decode looks at HADDR only; bases and sizes are not checked for alignment (a region whose
+  base or size is not a multiple of 4 lets a word reach past its end), and a region that runs
+  past 2^32 ends there.
+- After a transfer PSEL and PENABLE fall; PADDR, PWRITE, PSTRB and PPROT keep their last values,
+  so the bus does not toggle while idle. PWDATA is loaded from HWDATA when a write's SETUP is
+  loaded (HWDATA is held by the master through the data phase). A read that follows a read to
+  the same slave keeps its PSEL high, as in the waveform below.
+- ``s_hrdata`` is the PRDATA of the slave whose PSEL is high, 0 when none is; it means something
+  only in the cycle a read completes with OKAY.
+- Reset is synchronous on any ``clk`` edge, whatever ``pclken`` does: every control register and
+  every APB output go to 0, so a reset between APB edges drops PSEL at once (the APB slaves share
+  the reset). The registers that hold a transfer waiting for an APB edge are loaded at every
+  accepted transfer and read only while it waits, so they have no reset.
+- State encodings (RTL, for checkers and debug): AHB side H_APB 0, H_IDLE 1, H_ERR1 2, H_ERR2 3
+  (bit 0 the bridge's own HREADYOUT, bit 1 its own HRESP); APB side IDLE 0, SETUP 1, ACCESS 2
+  (bit 1 is PENABLE); the unused APB code goes to IDLE at the next APB edge.
+
 Cycles
 ------
 

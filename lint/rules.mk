@@ -10,7 +10,7 @@ ELAB_DIR := $(BUILD)/elab
 
 # The design blocks are linted and elaborated; the test wrapper of the arbiter with its
 # requesters is linted only, as it carries the pair checker.
-LINT_BLOCKS := zdma_arb zdma_chan zdma_hang_mon zdma_top zdma_ahb_timeout zdma_cg_ctl
+LINT_BLOCKS := zdma_arb zdma_chan zdma_hang_mon zdma_top zdma_ahb_timeout zdma_cg_ctl zdma_apb_bridge
 LINT_WRAPPERS := zdma_arb_pair
 
 # Sources: a block's file list, then any files it needs beyond the list.
@@ -20,6 +20,7 @@ LINT_FLIST_zdma_hang_mon := rtl/zdma_hang_mon.f
 LINT_FLIST_zdma_top := rtl/zdma_top.f
 LINT_FLIST_zdma_ahb_timeout := rtl/zdma_ahb_timeout.f
 LINT_FLIST_zdma_cg_ctl := rtl/zdma_cg_ctl.f
+LINT_FLIST_zdma_apb_bridge := rtl/zdma_apb_bridge.f
 LINT_FLIST_zdma_arb_pair := rtl/zdma_arb.f
 LINT_EXTRA_zdma_arb_pair := rtl/zdma_req_hs.v tb/zdma_arb_pair.v
 
@@ -39,6 +40,9 @@ LINT_PARAMS_zdma_ahb_timeout := HDATA_W TIMEOUT_CYC
 LINT_CORNERS_zdma_ahb_timeout := 32-2 32-256 32-65535 64-2 64-65535
 LINT_PARAMS_zdma_cg_ctl := NACT NWAKE DIV IDLE_CYC
 LINT_CORNERS_zdma_cg_ctl := 1-1-1-1 1-4-2-16 16-16-8-65535 16-1-8-1 1-16-1-65535 1-4-3-2
+# The default address map is a function of NAPB, so the corners set NAPB alone.
+LINT_PARAMS_zdma_apb_bridge := NAPB
+LINT_CORNERS_zdma_apb_bridge := 1 4 16
 LINT_PARAMS_zdma_arb_pair := $(LINT_PARAMS_zdma_arb)
 LINT_CORNERS_zdma_arb_pair := $(LINT_CORNERS_zdma_arb)
 

@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/zdma_apb_bridge.v
