@@ -21,12 +21,14 @@ include tb/arb/rules.mk
 include tb/hang/rules.mk
 include tb/top/rules.mk
 include tb/planted/rules.mk
+include tb/apb_bridge/rules.mk
 include formal/arb/rules.mk
 include formal/eqy/rules.mk
 include formal/repro/rules.mk
 include formal/hang_mon/rules.mk
 include formal/chan/rules.mk
 include formal/top/rules.mk
+include formal/apb_bridge/rules.mk
 include flow/rules.mk
 include tb/gls/rules.mk
 

@@ -131,8 +131,8 @@ Details
   the same slave keeps its PSEL high, as in the waveform below.
 - ``s_hrdata`` is the PRDATA of the slave whose PSEL is high, 0 when none is; it means something
   only in the cycle a read completes with OKAY.
-- Reset is synchronous on any ``clk`` edge, whatever ``pclken`` does: every control register and
-  every APB output go to 0, so a reset between APB edges drops PSEL at once (the APB slaves share
+- Reset is synchronous on any ``clk`` edge, whatever ``pclken`` does: the AHB side goes to
+  H_IDLE (HREADYOUT high, OKAY), the APB side to IDLE and every APB output to 0, so a reset between APB edges drops PSEL at once (the APB slaves share
   the reset). The registers that hold a transfer waiting for an APB edge are loaded at every
   accepted transfer and read only while it waits, so they have no reset.
 - State encodings (RTL, for checkers and debug): AHB side H_APB 0, H_IDLE 1, H_ERR1 2, H_ERR2 3
@@ -156,7 +156,8 @@ misaligned                                                         own cycles
 ================ ============================ ==================== ===========================
 
 Each APB wait state (PREADY low in an ACCESS edge) adds K; PSLVERR adds one cycle (the second
-ERROR cycle). Back to back, there is no idle APB cycle between two reads: the next SETUP follows
+ERROR cycle). Whether a write answered with PSLVERR changed the slave's register is the slave's
+affair, as in APB4; the bridge reports the error and goes on. Back to back, there is no idle APB cycle between two reads: the next SETUP follows
 the ACCESS that completes the previous read. Between two writes there is one idle APB cycle (K
 clocks), the cycle in which the next write's data arrives: APB4 needs PWDATA valid in SETUP, and
 PWDATA is a register.

@@ -21,6 +21,7 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    results_gls
    ahb_timeout
    apb_bridge
+   results_formal_apb_bridge
    cg_ctl
    trace
    known_issues
