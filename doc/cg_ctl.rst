@@ -139,9 +139,8 @@ The flow settings define ``ZDMA_SKY130_ICG``; ``gclk`` is a generated clock at t
 output, with the period and edges of ``clk``. Every data port has the project's input or output
 delay; ``gclk``, like ``clk``, has none: an output delay on a clock would time the clock as data
 against itself, a hold check that fails by construction. The domain behind ``gclk`` is timed at
-its own registers on the generated clock. ``make elab`` elaborates the core as synthesis builds
-it, with the gate cell read as a black box from the PDK's Liberty, and the gate's simulation
-model on its own, where it must hold exactly one latch.
+its own registers on the generated clock. ``make elab`` elaborates the core with the gate's
+simulation model, where it must find exactly one latch (the gate's), and the model on its own.
 
 Verification
 ------------

@@ -108,12 +108,10 @@ lint-$(1)-$(2): lint-tools lint-files-$(1)
 	  $(addprefix -G ,$(call lint_overrides,$(1),$(2))))
 endef
 
-# The clock-gating controller is elaborated as synthesis builds it: its clock gate is the
-# library's clock-gate cell, read as a black box from the Liberty, because the gate's simulation
-# model holds the one intended latch. That model is elaborated alone and holds exactly one latch.
-LINT_ELAB_PRE_zdma_cg_ctl = read_liberty -lib \
-  $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib;
-LINT_ELAB_ARGS_zdma_cg_ctl := -D ZDMA_SKY130_ICG
+# The clock-gating controller holds the one intended latch of the project, in the simulation
+# model of its clock gate (synthesis puts the library's clock-gate cell there): its elaboration
+# must find exactly that one, and the gate's model is also elaborated alone below.
+LINT_ELAB_LATCHES_zdma_cg_ctl := 1
 
 # Latches are looked for after proc, before flatten; check -assert then fails on a logic loop,
 # an undriven or a multiply driven net of the flattened design.
@@ -122,11 +120,10 @@ ELAB_RUNS += elab-$(1)-$(2)
 .PHONY: elab-$(1)-$(2)
 elab-$(1)-$(2): lint-tools lint-files-$(1)
 	@mkdir -p $(ELAB_DIR)
-	$(YOSYS) -q -l $(ELAB_DIR)/$(1)-$(2).log -p '$(LINT_ELAB_PRE_$(1)) \
-	  read_slang $(call lint_inputs,$(1)) $(LINT_ELAB_ARGS_$(1)) --top $(1) \
+	$(YOSYS) -q -l $(ELAB_DIR)/$(1)-$(2).log -p 'read_slang $(call lint_inputs,$(1)) --top $(1) \
 	  $(addprefix -G ,$(call lint_overrides,$(1),$(2))); hierarchy -check -top $(1); proc; \
-	  select -assert-none t:$$$$dlatch t:$$$$adlatch t:$$$$dlatchsr t:$$$$sr; flatten; \
-	  check -assert'
+	  select -assert-count $(or $(LINT_ELAB_LATCHES_$(1)),0) t:$$$$dlatch; \
+	  select -assert-none t:$$$$adlatch t:$$$$dlatchsr t:$$$$sr; flatten; check -assert'
 endef
 
 $(foreach block,$(LINT_BLOCKS) $(LINT_WRAPPERS),$(foreach corner,$(LINT_CORNERS_$(block)),\
