@@ -22,6 +22,7 @@ include tb/hang/rules.mk
 include tb/top/rules.mk
 include tb/planted/rules.mk
 include tb/apb_bridge/rules.mk
+include tb/cg_ctl/rules.mk
 include formal/arb/rules.mk
 include formal/eqy/rules.mk
 include formal/repro/rules.mk
@@ -29,8 +30,10 @@ include formal/hang_mon/rules.mk
 include formal/chan/rules.mk
 include formal/top/rules.mk
 include formal/apb_bridge/rules.mk
+include formal/cg_ctl/rules.mk
 include flow/rules.mk
 include tb/gls/rules.mk
+include tb/mutants/rules.mk
 
 test-bins: $(TEST_BINS)
 

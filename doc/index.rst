@@ -19,9 +19,11 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    results_formal_chan
    results_flow
    results_gls
+   results_mutants
    ahb_timeout
    apb_bridge
    results_formal_apb_bridge
    cg_ctl
+   results_formal_cg_ctl
    trace
    known_issues
