@@ -4,8 +4,7 @@
 `include "zdma_defs.vh"
 module zdma_arb_chk #(
     parameter int NREQ     = 4,
-    parameter int GATE_DIV = 2,
-    parameter int PHASE_W  = (GATE_DIV > 1) ? $clog2(GATE_DIV) : 1
+    parameter int GATE_DIV = 2
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -20,7 +19,7 @@ module zdma_arb_chk #(
     input logic [      `ZDMA_IDX_W-1:0] winner,
     input logic [      `ZDMA_IDX_W-1:0] pointer,
     input logic [             NREQ-1:0] pending,
-    input logic [          PHASE_W-1:0] phase
+    input logic [    `ZDMA_PHASE_W-1:0] phase
 );
 
   localparam logic [`ZDMA_ARB_STATE_W-1:0] ARB_IDLE = `ZDMA_ARB_IDLE;
@@ -29,18 +28,12 @@ module zdma_arb_chk #(
   // Index arithmetic one bit wider than an index, so that pointer + offset does not wrap.
   localparam int SUM_W = `ZDMA_IDX_W + 1;
   localparam logic [SUM_W-1:0] NREQ_SUM = SUM_W'(NREQ);
-  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(GATE_DIV - 1);
+  localparam logic [`ZDMA_PHASE_W-1:0] PHASE_LAST = `ZDMA_PHASE_W'(GATE_DIV - 1);
   localparam int unsigned NREQ_U = NREQ;
   localparam int unsigned GATE_DIV_U = GATE_DIV;
 
-  // Reference phase counter, written from the step-enable table.
-  logic [PHASE_W-1:0] phase_model_reg;
-  always_ff @(posedge clk) begin
-    if (!rst_n) phase_model_reg <= '0;
-    else if (!cg_en) phase_model_reg <= '0;
-    else if (phase_model_reg == PHASE_LAST) phase_model_reg <= '0;
-    else phase_model_reg <= phase_model_reg + 1'b1;
-  end
+  // Next phase from the step-enable table: 0 with cg_en low, else one on, wrapping at GATE_DIV-1.
+  wire [`ZDMA_PHASE_W-1:0] phase_model = (!cg_en || (phase == PHASE_LAST)) ? '0 : phase + 1'b1;
 
   // One-hot of the winner, for the grant and taken rules.
   logic [NREQ-1:0] winner_hot;
@@ -100,6 +93,7 @@ module zdma_arb_chk #(
   logic [      `ZDMA_IDX_W-1:0] rr_pick_reg;
   logic [      `ZDMA_IDX_W-1:0] rr_pointer_reg;
   logic [             NREQ-1:0] pending_expect_reg;
+  logic [    `ZDMA_PHASE_W-1:0] phase_expect_reg;
   always_ff @(posedge clk) begin
     run_prev_reg       <= rst_n;
     step_prev_reg      <= step_en;
@@ -111,6 +105,7 @@ module zdma_arb_chk #(
     rr_pick_reg        <= rr_pick;
     rr_pointer_reg     <= rr_pointer;
     pending_expect_reg <= pending_model;
+    phase_expect_reg   <= phase_model;
   end
 
   wire gnt_cond = step_en && (arb_state == ARB_GRANT) && (own == '0);
@@ -148,10 +143,17 @@ module zdma_arb_chk #(
   a_gated_frozen :
   assert property (@(posedge clk) disable iff (!rst_n)
     !run_prev_reg || step_prev_reg || state_held);
-  // The step enable follows the phase rule.
-  a_step_phase :
+  // The divider phase: 0 after reset, then the step-enable table; step_en marks phase 0.
+  a_phase_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (step_en == (phase == '0)) && (phase == phase_model_reg));
+    phase == (run_prev_reg ? phase_expect_reg : '0));
+  a_step_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) step_en == (phase == '0));
+  // At GATE_DIV 1 every cycle is enabled.
+  if (GATE_DIV == 1) begin : g_div1
+    a_phase_div1 :
+    assert property (@(posedge clk) disable iff (!rst_n) phase == '0);
+  end
   // Range invariants.
   a_winner_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(winner) < NREQ_U);
@@ -217,7 +219,7 @@ module zdma_arb_chk #(
   for (genvar p = 0; p < GATE_DIV; p++) begin : g_phase_cov
     localparam int unsigned PHASE_U = p;
     c_phase :
-    cover property (@(posedge clk) disable iff (!rst_n) phase == PHASE_W'(PHASE_U));
+    cover property (@(posedge clk) disable iff (!rst_n) phase == `ZDMA_PHASE_W'(PHASE_U));
   end
   for (genvar r = 0; r < NREQ; r++) begin : g_req_cov
     localparam int unsigned REQ_U = r;

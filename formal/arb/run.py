@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Formal bench of the arbiter pair: one sby run per proof or cover set, then the results table.
 
-Proofs of !stuck with every assertion (abc pdr, k-induction) and two cover runs per corner, and
-the request-to-grant proofs; --extra runs only the latency proofs kept outside. Exits non-zero on
-any failure, undecided proof, timeout or missing log."""
+Proofs of !stuck with every assertion (abc pdr, k-induction) and two cover runs per corner, the
+request-to-grant proofs and covers of the bound reached; --extra runs only the latency runs kept
+outside. Exits non-zero on any failure, undecided proof, timeout or missing log."""
 import argparse
 import concurrent.futures
+import functools
+import json
 import os
 import re
 import subprocess
@@ -22,27 +24,39 @@ TIMEOUT = 900
 # The default latency proof takes 6 to 12 minutes on a loaded machine.
 LATENCY_TIMEOUT = 1800
 EXTRA_TIMEOUT = 900
-# (NREQ, GATE_DIV, BURST_MAX) of the latency proofs: the defaults, NREQ 1, and short bursts, where
-# the 3D term of L_RG dominates.
+# (NREQ, GATE_DIV, BURST_MAX) of the latency proofs: the defaults, NREQ 1, short bursts, where
+# the 3D term of L_RG dominates, and NREQ 2 and 3, where the first round changes with GATE_DIV.
 LATENCY_CORNERS = [(4, 2, 16), (4, 8, 1), (16, 1, 1), (4, 1, 16), (4, 2, 4), (4, 2, 1),
-                   (1, 1, 16), (1, 2, 16), (1, 8, 16)]
-# Latency runs outside formal-arb: abc pdr does not converge within the limit at these corners,
-# nor k-induction at the defaults.
-EXTRA_LATENCY_CORNERS = [(4, 8, 16), (16, 2, 16)]
+                   (1, 1, 16), (1, 2, 16), (1, 8, 16), (2, 2, 16), (3, 1, 16), (3, 2, 16)]
+# Latency proofs that abc pdr decides only with the pair checker's lemmas on the wait counts.
+LATENCY_INV_CORNERS = [(4, 8, 16)]
+# Latency runs outside formal-arb, undecided within the limit: abc pdr at these corners (with
+# and without the lemmas as listed), and k-induction at the defaults.
+EXTRA_LATENCY_CORNERS = [(4, 8, 16, False), (16, 2, 16, False), (16, 2, 16, True), (16, 1, 16, True),
+                         (16, 8, 16, True)]
 EXTRA_KIND_DEPTH = 30
-RUN_TITLE = {"prove": "proof", "stuck": "cover(stuck)", "fsm": "covers", "latency": "latency"}
+# Covers of the bound reached, at the latency corners whose L_RG a cover run reaches in time,
+# and at the defaults outside formal-arb; the depth leaves room for the set-up of the worst case
+# before the request.
+REACH_MAX = 60
+REACH_CORNERS = [c for c in LATENCY_CORNERS if c[0] < 16]
+EXTRA_REACH_CORNERS = [(4, 2, 16)]
+REACH_TIMEOUT = 1200
+RUN_TITLE = {"prove": "proof", "stuck": "cover(stuck)", "fsm": "covers", "latency": "latency",
+             "reach": "cover(L_RG)"}
 STUCK = {"c_stuck"}
 ACTIVITY = {"c_grant_given", "c_abort_taken", "c_burst_done"}
+REACH = {"c_latency_rg_reached"}
 
 # State and branch covers that cannot be reached at some corners, each with the proven checker
 # assertions that rule it out there.
-ALWAYS_STEP = "a_step_phase, a_phase_range: phase is 0, so step_en is high in every cycle"
+ALWAYS_STEP = "a_phase_div1, a_step_phase: phase is 0, so step_en is high in every cycle"
 UNREACHABLE = [
     ("c_arb_hold_idle", lambda n, d: d == 1, ALWAYS_STEP),
     ("c_arb_hold_sample", lambda n, d: d == 1, ALWAYS_STEP),
     ("c_arb_hold_grant", lambda n, d: d == 1, ALWAYS_STEP),
     ("c_abort_step_low", lambda n, d: d == 1, ALWAYS_STEP),
-    ("c_phase_restart", lambda n, d: d == 1, "a_phase_range: phase is always 0"),
+    ("c_phase_restart", lambda n, d: d == 1, "a_phase_div1: phase is always 0"),
     ("c_rr_wrap", lambda n, d: n == 1, "a_pointer_range: pointer is always 0"),
     ("c_arb_grant_grant", lambda n, d: n == 1,
      "a_taken_rule, a_winner_range, a_own_not_taken, a_state_next: in GRANT the only requester "
@@ -56,21 +70,27 @@ PROVE_DEFINES = ["FORMAL", "ZDMA_CHK_NO_LATENCY", "ZDMA_CHK_NO_STUCK_COVER",
                  "ZDMA_CHK_NO_FSM_COVER"]
 LATENCY_DEFINES = ["FORMAL", "ZDMA_FORMAL_TENURE_BOUND", "ZDMA_CHK_NO_STUCK_COVER",
                    "ZDMA_CHK_NO_FSM_COVER"]
+# The strengthened latency runs: the pair checker's lemmas on the wait counts, each proven.
+LATENCY_INV_DEFINES = LATENCY_DEFINES + ["ZDMA_CHK_LATENCY_INV"]
 # Cover runs carry no assertions: an assertion would act as a constraint on the traces.
 STUCK_DEFINES = ["FORMAL", "ZDMA_CHK_NO_ASSERT", "ZDMA_CHK_NO_FSM_COVER"]
 FSM_DEFINES = ["FORMAL", "ZDMA_CHK_NO_ASSERT", "ZDMA_CHK_NO_STUCK_COVER"]
+REACH_DEFINES = ["FORMAL", "ZDMA_FORMAL_TENURE_BOUND", "ZDMA_CHK_NO_ASSERT",
+                 "ZDMA_CHK_NO_STUCK_COVER", "ZDMA_CHK_NO_FSM_COVER", "ZDMA_CHK_LATENCY_COVER"]
 
 
-def latency_job(n, d, b, engine="abc pdr", depth=None, timeout=LATENCY_TIMEOUT):
-    tag = "pdr" if depth is None else "kind"
+def latency_job(n, d, b, engine="abc pdr", depth=None, timeout=LATENCY_TIMEOUT, inv=False):
+    tag = ("pdr" if depth is None else "kind") + ("_inv" if inv else "")
     return dict(name=f"latency_{tag}_n{n}_d{d}_b{b}", n=n, d=d, b=b, kind="latency",
-                mode="prove", engine=engine, depth=depth, defines=LATENCY_DEFINES,
-                timeout=timeout)
+                mode="prove", engine=engine, depth=depth, inv=inv, timeout=timeout,
+                defines=LATENCY_INV_DEFINES if inv else LATENCY_DEFINES)
 
 
 def jobs(extra):
     if extra:
-        runs = [latency_job(n, d, b, timeout=EXTRA_TIMEOUT) for n, d, b in EXTRA_LATENCY_CORNERS]
+        runs = [latency_job(n, d, b, timeout=EXTRA_TIMEOUT, inv=inv)
+                for n, d, b, inv in EXTRA_LATENCY_CORNERS]
+        runs += [reach_job(n, d, b) for n, d, b in EXTRA_REACH_CORNERS]
         return runs + [latency_job(4, 2, 16, "smtbmc yices", EXTRA_KIND_DEPTH, EXTRA_TIMEOUT)]
     out = []
     for n, d in CORNERS:
@@ -88,13 +108,40 @@ def jobs(extra):
         out.append(dict(name=f"cover_fsm_{corner}", n=n, d=d, b=16, kind="fsm", mode="cover",
                         engine="smtbmc yices", depth=COVER_DEPTH, defines=FSM_DEFINES,
                         timeout=TIMEOUT))
-    return out + [latency_job(n, d, b) for n, d, b in LATENCY_CORNERS]
+    out += [latency_job(n, d, b) for n, d, b in LATENCY_CORNERS]
+    out += [latency_job(n, d, b, inv=True) for n, d, b in LATENCY_INV_CORNERS]
+    return out + [reach_job(n, d, b) for n, d, b in REACH_CORNERS
+                  if latency_bound(n, d, b) <= REACH_MAX]
 
 
+def reach_job(n, d, b):
+    return dict(name=f"reach_n{n}_d{d}_b{b}", n=n, d=d, b=b, kind="reach", mode="cover",
+                engine="smtbmc yices", depth=latency_bound(n, d, b) + 4 * d + 8,
+                defines=REACH_DEFINES, timeout=REACH_TIMEOUT)
+
+
+@functools.lru_cache(maxsize=None)
 def latency_bound(n, d, b):
-    """L_RG of the latency specification, for the table's label."""
-    round_cyc = d * max(3, -(-(b + 2) // d))
-    return 3 * d if n == 1 else (n - 1) * round_cyc + max(3 * d, round_cyc - d)
+    """L_RG as the pair checker computes it, read from slang's elaborated parameters."""
+    ast = subprocess.run(["slang", "-q", "--ast-json", "-", "-I", os.path.join(ROOT, "rtl"),
+                          "-G", f"NREQ={n}", "-G", f"GATE_DIV={d}", "-G", f"BURST_MAX={b}",
+                          "--top", "zdma_pair_chk", os.path.join(ROOT, "sva/zdma_pair_chk.sv")],
+                         check=True, capture_output=True, text=True).stdout
+    found = []
+
+    def walk(node):
+        if isinstance(node, dict):
+            if node.get("kind") == "Parameter" and node.get("name") == "LAT_RG":
+                found.append(int(node["value"]))
+            for value in node.values():
+                walk(value)
+        elif isinstance(node, list):
+            for value in node:
+                walk(value)
+    walk(json.loads(ast))
+    if len(found) != 1:
+        raise SystemExit(f"LAT_RG not found in the pair checker at N{n} D{d} B{b}")
+    return found[0]
 
 
 def write_sby(job, build):
@@ -151,7 +198,8 @@ def evaluate(job, build, rows):
     """Appends table rows (run, property, corner, engine, result, time, verdict); returns the
     number of failed rows."""
     status, secs, reached, unreached = parse(job, build)
-    corner = f"N{job['n']} D{job['d']}" + (f" B{job['b']}" if job["kind"] == "latency" else "")
+    corner = f"N{job['n']} D{job['d']}" + (f" B{job['b']}" if job["kind"] in ("latency", "reach")
+                                           else "")
     engine = job["engine"]
     if job["depth"]:
         engine += f" k={job['depth']}" if job["mode"] == "prove" else f" depth {job['depth']}"
@@ -166,7 +214,8 @@ def evaluate(job, build, rows):
 
     if job["kind"] in ("prove", "latency"):
         prop = ("A1 !stuck, A2-A6, A8" if job["kind"] == "prove" else
-                f"A7 L_RG = {latency_bound(job['n'], job['d'], job['b'])} (with A1-A6, A8)")
+                f"A7 L_RG = {latency_bound(job['n'], job['d'], job['b'])} (with A1-A6, A8"
+                + (", lemmas)" if job.get("inv") else ")"))
         row(prop, status, status == "PASS")
         return fails
     # A cover run ends PASS (all reached) or FAIL (some unreached at full depth); else it broke.
@@ -175,7 +224,16 @@ def evaluate(job, build, rows):
         return fails
     label = lambda name: name.split(".")[-1]
     points = set(reached) | unreached
-    wanted = (STUCK if job["kind"] == "stuck" else cover_labels() - STUCK - ACTIVITY) | ACTIVITY
+    if job["kind"] == "reach":
+        bound = latency_bound(job["n"], job["d"], job["b"])
+        points = {p for p in points if label(p) in REACH}
+        if not points:
+            row("c_latency_rg_reached", "not in log", False)
+        for point in sorted(points):
+            row(f"{point} (L_RG {bound})", f"REACHED step {reached[point]}" if point in reached
+                else "UNREACHED", point in reached)
+        return fails
+    wanted = (STUCK if job["kind"] == "stuck" else cover_labels() - STUCK - ACTIVITY - REACH) | ACTIVITY
     wanted = {w for w in wanted if CONDITIONAL.get(w, lambda n, d: True)(job["n"], job["d"])}
     for missing in sorted(wanted - {label(p) for p in points}):
         row(missing, "not in log", False)
@@ -218,7 +276,7 @@ def main():
     build = os.path.abspath(args.build)
     todo = [j for j in jobs(args.extra) if not args.only or any(o in j["name"] for o in args.only)]
     # Longest runs first.
-    order = {"latency": 0, "fsm": 1, "stuck": 2, "prove": 3}
+    order = {"latency": 0, "reach": 1, "fsm": 2, "stuck": 3, "prove": 4}
     todo.sort(key=lambda j: (order[j["kind"]], -j["n"] * j["d"]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         list(pool.map(lambda j: run(j, build), todo))
