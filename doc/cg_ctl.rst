@@ -115,6 +115,10 @@ seen it on a gated edge. The mode machine reads ``wake`` itself as well as ``wak
 wake acts from the cycle it arrives. Only ``gate_en`` pulses clear a pending request; a pulse
 forced by ``test_en`` does not.
 
+``cg_en`` is high in DIV only. In OFF it is low, which ``zdma_arb`` reads as "step every cycle":
+the arbiter of the first release runs on ``clk``, not on ``gclk``, so OFF stops only what runs on
+the gated clock. The phase is 0 outside DIV and the idle count 0 outside RUN.
+
 With the arbiter's GATE_DIV equal to DIV, ``cg_en`` rises in the first DIV cycle (phase 0) and
 falls after the last cycle of a period, so the arbiter's ``step_en`` is high exactly in the
 ``gate_en`` cycles while the domain is in DIV. While any bit is pending the mode is RUN or on its way to it,
@@ -122,13 +126,13 @@ and RUN does not step down, so no request is lost while the domain is gated.
 
 Wake latency, from a cycle w with ``wake`` high to the first cycle in RUN (a pulse every cycle):
 
-=================== ===================================
+=================== ==============================================
 mode in cycle w     cycles to RUN
-=================== ===================================
+=================== ==============================================
 RUN                 0
 OFF                 1
-DIV                 at most DIV (at phase DIV-1: 1)
-=================== ===================================
+DIV, phase p        DIV - p (DIV from phase 0, 1 from phase DIV-1)
+=================== ==============================================
 
 So **L_WAKE = max(1, DIV)**, reached from DIV with the wake in phase 0.
 
