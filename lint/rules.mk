@@ -49,13 +49,15 @@ LINT_CORNERS_zdma_arb_pair := $(LINT_CORNERS_zdma_arb)
 # Bound checkers, listed by name as they land, with the runs that bind them. The pair checker
 # is bound by the arbiter's formal bench, whose bind file comes with it.
 LINT_CHECKERS_zdma_arb := sva/zdma_arb_chk.sv
-# The channel checker needs GATE_DIV, NREQ and cg_en, which only the top has: zdma_top_chk binds it.
+# The channel checker needs GATE_DIV and NREQ of the arbiter behind it, which only the top has:
+# zdma_top_chk binds it.
 LINT_CHECKERS_zdma_chan := sva/zdma_req_hs_chk.sv
 LINT_CHECKERS_zdma_hang_mon := sva/zdma_hang_mon_chk.sv
 LINT_CHECKERS_zdma_apb_bridge := sva/zdma_apb_bridge_chk.sv
 LINT_CHECKERS_zdma_cg_ctl := sva/zdma_cg_ctl_chk.sv
 LINT_CHECKERS_zdma_top := $(LINT_CHECKERS_zdma_arb) $(LINT_CHECKERS_zdma_chan) \
-  $(LINT_CHECKERS_zdma_hang_mon) sva/zdma_chan_chk.sv sva/zdma_top_chk.sv
+  $(LINT_CHECKERS_zdma_hang_mon) sva/zdma_chan_chk.sv sva/zdma_top_chk.sv sva/zdma_pair_chk.sv \
+  sva/zdma_top_pair_bind.sv
 LINT_CHECKERS_zdma_arb_pair := sva/zdma_arb_chk.sv sva/zdma_req_hs_chk.sv sva/zdma_pair_chk.sv \
   formal/arb/zdma_arb_pair_bind.sv
 

@@ -1,8 +1,7 @@
 // Checker of zdma_chan, written from the channel and latency specifications: the AHB-Lite master
 // rules, the chunk plan, the error table and status levels, abort-to-idle within L_AI and the
 // tenure bound, with covers of every state of the transfer control and the AHB master.
-// GATE_DIV and NREQ describe the arbiter behind the channel; lat_en is high where cg_en is;
-// abort_pin is the channel's abort pin.
+// GATE_DIV and NREQ describe the arbiter behind the channel; abort_pin is the channel's abort pin.
 `include "zdma_defs.vh"
 module zdma_chan_chk #(
     parameter int HDATA_W   = 32,
@@ -13,7 +12,6 @@ module zdma_chan_chk #(
 ) (
     input logic                         clk,
     input logic                         rst_n,
-    input logic                         lat_en,
     input logic [     `ZDMA_ADDR_W-1:0] src_addr,
     input logic [     `ZDMA_ADDR_W-1:0] dst_addr,
     input logic [          COUNT_W-1:0] word_count,
@@ -72,6 +70,7 @@ module zdma_chan_chk #(
   localparam logic [`ZDMA_CTL_STATE_W-1:0] CTL_RD_BURST = 3'd2;
   localparam logic [`ZDMA_CTL_STATE_W-1:0] CTL_WR_REQ = 3'd3;
   localparam logic [`ZDMA_CTL_STATE_W-1:0] CTL_WR_BURST = 3'd4;
+  localparam logic [`ZDMA_CTL_STATE_W-1:0] CTL_CHECK = 3'd5;
   localparam logic [`ZDMA_MST_STATE_W-1:0] MST_IDLE = 3'd0;
   localparam logic [`ZDMA_MST_STATE_W-1:0] MST_ADDR = 3'd1;
   localparam logic [`ZDMA_MST_STATE_W-1:0] MST_LAST = 3'd2;
@@ -86,15 +85,27 @@ module zdma_chan_chk #(
   localparam int BEAT_W = 5;
   localparam int PLAN_W = 17;
 
-  // Abort-to-idle bound of the latency specification: P = D * max(3, ceil((B + 2) / D)) and
-  // L_AI = 2D + 1 at NREQ 1, P - D + 1 otherwise.
-  localparam int ROUND_STEPS = (BURST_MAX + 2 + GATE_DIV - 1) / GATE_DIV;
-  localparam int ROUND_CYC = GATE_DIV * ((ROUND_STEPS > 3) ? ROUND_STEPS : 3);
-  localparam int LAT_AI = (NREQ == 1) ? 2 * GATE_DIV + 1 : ROUND_CYC - GATE_DIV + 1;
-  // An abort is measured only when HREADY and lat_en were high for QUIET_CYC cycles before it
-  // and stay high until busy falls: a tenure with wait states that began earlier has then
-  // ended before the abort (at most BURST_MAX beats remain, each in one ready cycle), so the
-  // figures for a zero-wait slave with cg_en high apply.
+  // Abort-to-idle bound for a zero-wait slave and any pattern of cg_en, with D = GATE_DIV and
+  // T = BURST_MAX + 1 the longest tenure: 2D + 1 at NREQ 1 (sample, GRANT, grant handed back),
+  // max(2D + 1, T + D) at NREQ 2 or more (the sample may come one cycle after another channel's
+  // grant, whose tenure of T cycles the handed-back grant waits out, plus up to D cycles to the
+  // next step enable). The step enable is never more than D cycles apart, whatever cg_en does.
+  function automatic int abort_to_idle_bound(input int nreq, input int gate_div,
+                                             input int burst_max);
+    int own_round;
+    int other_tenure;
+    own_round    = 2 * gate_div + 1;
+    other_tenure = burst_max + 1 + gate_div;
+    if ((nreq == 1) || (own_round >= other_tenure)) return own_round;
+    return other_tenure;
+  endfunction
+  localparam int LAT_AI = abort_to_idle_bound(NREQ, GATE_DIV, BURST_MAX);
+  // An abort is measured only when HREADY was high for QUIET_CYC cycles before it and stays
+  // high until busy falls: a tenure with wait states that began earlier has then ended before
+  // the abort (at most BURST_MAX beats remain, each in one ready cycle), so the zero-wait figure
+  // applies. Wait states add as the latency specification says: with at most W in any one
+  // tenure, T grows by W (so does the bound at NREQ 2 or more), and an abort mid-burst adds the
+  // wait states of the data phases it lets complete; the first ERROR cycle counts as one.
   localparam int QUIET_CYC = BURST_MAX + 4;
   localparam int CNT_W = 8;
   localparam logic [CNT_W-1:0] QUIET_LIMIT = QUIET_CYC[CNT_W-1:0];
@@ -145,34 +156,33 @@ module zdma_chan_chk #(
 
   // ---------------------------------------------------------------------------------------
   // Events of this cycle.
-  wire                       start_acc = start && !busy;
-  wire                       addr_active = (m_htrans == TR_NONSEQ) || (m_htrans == TR_SEQ);
-  wire                       addr_accept = addr_active && m_hready;
-  wire                       grant_take = (hs_state == HS_WAIT) && arb_gnt;
-  wire                       resp_err = (m_hresp == RESP_ERROR);
-  wire                       err_first = resp_err && !m_hready;
-  wire                       err_second = resp_err && m_hready;
+  wire start_acc = start && !busy;
+  wire addr_active = (m_htrans == TR_NONSEQ) || (m_htrans == TR_SEQ);
+  wire addr_accept = addr_active && m_hready;
+  wire grant_take = (hs_state == HS_WAIT) && arb_gnt;
+  wire resp_err = (m_hresp == RESP_ERROR);
+  wire err_first = resp_err && !m_hready;
+  wire err_second = resp_err && m_hready;
 
-  // Validation of a start, in the order of the specification; NONE means the copy runs.
-  wire  [        WB_LOG-1:0] src_low = src_addr[WB_LOG-1:0];
-  wire  [        WB_LOG-1:0] dst_low = dst_addr[WB_LOG-1:0];
-  wire  [  `ZDMA_ADDR_W+1:0] copy_bytes = (`ZDMA_ADDR_W + 2)'(word_count) << WB_LOG;
-  wire  [  `ZDMA_ADDR_W+1:0] src_end = (`ZDMA_ADDR_W + 2)'(src_addr) + copy_bytes;
-  wire  [  `ZDMA_ADDR_W+1:0] dst_end = (`ZDMA_ADDR_W + 2)'(dst_addr) + copy_bytes;
-  wire  [  `ZDMA_ADDR_W+1:0] space_end = (`ZDMA_ADDR_W + 2)'(1) << `ZDMA_ADDR_W;
-  logic [`ZDMA_STATUS_W-1:0] check_status;
-  always_comb begin
-    if ((src_low != '0) || (dst_low != '0)) check_status = ST_MISALIGNED;
-    else if (word_count == '0) check_status = ST_ZERO;
-    else if ((src_end > space_end) || (dst_end > space_end)) check_status = ST_RANGE;
-    else if (abort_pin) check_status = ST_ABORTED;
-    else check_status = ST_NONE;
-  end
+  // Validation of a command, orders 1 to 3 of the specification's table; NONE means it passes.
+  function automatic logic [`ZDMA_STATUS_W-1:0] validate(input logic [`ZDMA_ADDR_W-1:0] src,
+                                                         input logic [`ZDMA_ADDR_W-1:0] dst,
+                                                         input logic [COUNT_W-1:0] count);
+    logic [`ZDMA_ADDR_W+1:0] copy_bytes;
+    logic [`ZDMA_ADDR_W+1:0] space_end;
+    copy_bytes = (`ZDMA_ADDR_W + 2)'(count) << WB_LOG;
+    space_end  = (`ZDMA_ADDR_W + 2)'(1) << `ZDMA_ADDR_W;
+    if ((src[WB_LOG-1:0] != '0) || (dst[WB_LOG-1:0] != '0)) validate = ST_MISALIGNED;
+    else if (count == '0) validate = ST_ZERO;
+    else if ((((`ZDMA_ADDR_W + 2)'(src) + copy_bytes) > space_end) ||
+             (((`ZDMA_ADDR_W + 2)'(dst) + copy_bytes) > space_end))
+      validate = ST_RANGE;
+    else validate = ST_NONE;
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // History of the previous cycle.
   logic                         start_acc_prev_reg;
-  logic [   `ZDMA_STATUS_W-1:0] check_status_prev_reg;
   logic                         busy_prev_reg;
   logic                         done_prev_reg;
   logic                         error_prev_reg;
@@ -194,56 +204,69 @@ module zdma_chan_chk #(
   logic [`ZDMA_MST_STATE_W-1:0] mst_prev_reg;
   logic                         grant_take_prev_reg;
   logic                         reset_prev_reg;
+  logic                         post_check_reg;
+  logic                         post_check_prev_reg;
+  logic [   `ZDMA_STATUS_W-1:0] val_status_reg;
+  logic [   `ZDMA_STATUS_W-1:0] val_status_prev_reg;
+  logic                         in_check;
+  logic [   `ZDMA_STATUS_W-1:0] val_status;
   always_ff @(posedge clk) begin
     reset_prev_reg <= !rst_n;
     if (!rst_n) begin
-      start_acc_prev_reg    <= 1'b0;
-      check_status_prev_reg <= ST_NONE;
-      busy_prev_reg         <= 1'b0;
-      done_prev_reg         <= 1'b0;
-      error_prev_reg        <= 1'b0;
-      status_prev_reg       <= ST_NONE;
-      ignored_prev_reg      <= 1'b0;
-      start_prev_reg        <= 1'b0;
-      abort_prev_reg        <= 1'b0;
-      htrans_prev_reg       <= TR_IDLE;
-      haddr_prev_reg        <= '0;
-      hburst_prev_reg       <= '0;
-      hsize_prev_reg        <= '0;
-      hwrite_prev_reg       <= 1'b0;
-      hprot_prev_reg        <= '0;
-      hwdata_prev_reg       <= '0;
-      hready_prev_reg       <= 1'b1;
-      hresp_prev_reg        <= 1'b0;
-      hs_prev_reg           <= HS_IDLE;
-      ctl_prev_reg          <= CTL_IDLE;
-      mst_prev_reg          <= MST_IDLE;
-      grant_take_prev_reg   <= 1'b0;
+      start_acc_prev_reg  <= 1'b0;
+      busy_prev_reg       <= 1'b0;
+      done_prev_reg       <= 1'b0;
+      error_prev_reg      <= 1'b0;
+      status_prev_reg     <= ST_NONE;
+      ignored_prev_reg    <= 1'b0;
+      start_prev_reg      <= 1'b0;
+      abort_prev_reg      <= 1'b0;
+      htrans_prev_reg     <= TR_IDLE;
+      haddr_prev_reg      <= '0;
+      hburst_prev_reg     <= '0;
+      hsize_prev_reg      <= '0;
+      hwrite_prev_reg     <= 1'b0;
+      hprot_prev_reg      <= '0;
+      hwdata_prev_reg     <= '0;
+      hready_prev_reg     <= 1'b1;
+      hresp_prev_reg      <= 1'b0;
+      hs_prev_reg         <= HS_IDLE;
+      ctl_prev_reg        <= CTL_IDLE;
+      mst_prev_reg        <= MST_IDLE;
+      grant_take_prev_reg <= 1'b0;
+      post_check_reg      <= 1'b0;
+      post_check_prev_reg <= 1'b0;
+      val_status_reg      <= ST_NONE;
+      val_status_prev_reg <= ST_NONE;
     end else begin
-      start_acc_prev_reg    <= start_acc;
-      check_status_prev_reg <= check_status;
-      busy_prev_reg         <= busy;
-      done_prev_reg         <= done;
-      error_prev_reg        <= error;
-      status_prev_reg       <= status;
-      ignored_prev_reg      <= start_ignored;
-      start_prev_reg        <= start;
-      abort_prev_reg        <= abort_pin;
-      htrans_prev_reg       <= m_htrans;
-      haddr_prev_reg        <= m_haddr;
-      hburst_prev_reg       <= m_hburst;
-      hsize_prev_reg        <= m_hsize;
-      hwrite_prev_reg       <= m_hwrite;
-      hprot_prev_reg        <= m_hprot;
-      hwdata_prev_reg       <= m_hwdata;
-      hready_prev_reg       <= m_hready;
-      hresp_prev_reg        <= m_hresp;
-      hs_prev_reg           <= hs_state;
-      ctl_prev_reg          <= ctl_state;
-      mst_prev_reg          <= mst_state;
-      grant_take_prev_reg   <= grant_take;
+      start_acc_prev_reg  <= start_acc;
+      busy_prev_reg       <= busy;
+      done_prev_reg       <= done;
+      error_prev_reg      <= error;
+      status_prev_reg     <= status;
+      ignored_prev_reg    <= start_ignored;
+      start_prev_reg      <= start;
+      abort_prev_reg      <= abort_pin;
+      htrans_prev_reg     <= m_htrans;
+      haddr_prev_reg      <= m_haddr;
+      hburst_prev_reg     <= m_hburst;
+      hsize_prev_reg      <= m_hsize;
+      hwrite_prev_reg     <= m_hwrite;
+      hprot_prev_reg      <= m_hprot;
+      hwdata_prev_reg     <= m_hwdata;
+      hready_prev_reg     <= m_hready;
+      hresp_prev_reg      <= m_hresp;
+      hs_prev_reg         <= hs_state;
+      ctl_prev_reg        <= ctl_state;
+      mst_prev_reg        <= mst_state;
+      grant_take_prev_reg <= grant_take;
+      post_check_reg      <= start_acc_prev_reg;
+      post_check_prev_reg <= post_check_reg;
+      val_status_reg      <= val_status;
+      val_status_prev_reg <= val_status_reg;
     end
   end
+  assign in_check = start_acc_prev_reg;
   wire  busy_fell = busy_prev_reg && !busy;
   // An address phase is held from the previous cycle: it was on the bus and not accepted.
   wire  addr_held = (htrans_prev_reg != TR_IDLE) && !hready_prev_reg;
@@ -322,9 +345,25 @@ module zdma_chan_chk #(
   logic [`ZDMA_ADDR_W-1:0] next_dst_reg;
   logic [     COUNT_W-1:0] left_reg;
   logic                    expect_write_reg;
-  logic [      BEAT_W-1:0] chunk_beats_reg;
+  logic [      BEAT_W-1:0] burst_plan_reg;
   wire                     burst_cut = abort_seen_reg || err_seen_reg || resp_err;
-  wire  [`ZDMA_ADDR_W-1:0] chunk_bytes = `ZDMA_ADDR_W'(ten_beats_reg) << WB_LOG;
+
+  // The chunk: N = min(left, BURST_MAX, words to 1 KB of src and of dst), read from src, then
+  // written to dst.
+  logic [      PLAN_W-1:0] plan_beats;
+  always_comb begin
+    plan_beats = PLAN_W'(left_reg);
+    if (plan_beats > PLAN_BURST_MAX) plan_beats = PLAN_BURST_MAX;
+    if (plan_beats > words_to_kb(next_src_reg[KB_LOG-1:0]))
+      plan_beats = words_to_kb(next_src_reg[KB_LOG-1:0]);
+    if (plan_beats > words_to_kb(next_dst_reg[KB_LOG-1:0]))
+      plan_beats = words_to_kb(next_dst_reg[KB_LOG-1:0]);
+  end
+  wire [BEAT_W-1:0] tenure_plan = BEAT_W'(plan_beats);
+  wire [`ZDMA_ADDR_W-1:0] tenure_addr = expect_write_reg ? next_dst_reg : next_src_reg;
+  wire [2:0] tenure_hburst = burst_of(plan_beats);
+  wire [`ZDMA_ADDR_W-1:0] chunk_bytes = `ZDMA_ADDR_W'(plan_beats) << WB_LOG;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       abort_seen_reg      <= 1'b0;
@@ -335,7 +374,7 @@ module zdma_chan_chk #(
       next_dst_reg        <= '0;
       left_reg            <= '0;
       expect_write_reg    <= 1'b0;
-      chunk_beats_reg     <= '0;
+      burst_plan_reg      <= '0;
     end else if (start_acc) begin
       abort_seen_reg      <= 1'b0;
       abort_seen_prev_reg <= 1'b0;
@@ -349,33 +388,27 @@ module zdma_chan_chk #(
       abort_seen_prev_reg <= abort_seen_reg;
       if (busy && abort_pin) abort_seen_reg <= 1'b1;
       if (err_own_first || err_own_second) err_seen_reg <= 1'b1;
+      // The burst's planned beats, kept from its first beat to its end.
+      if (arb_own && addr_accept && (m_htrans == TR_NONSEQ)) burst_plan_reg <= tenure_plan;
       if (burst_close) begin
         expect_write_reg <= !burst_hwrite_reg;
-        // src and dst advance by N words and left by N, as the chunk plan says.
-        if (!burst_hwrite_reg) begin
-          next_src_reg    <= next_src_reg + chunk_bytes;
-          chunk_beats_reg <= ten_beats_reg;
-        end else begin
+        // After the write burst of a chunk, src and dst advance by N words and left by N.
+        if (burst_hwrite_reg) begin
+          next_src_reg <= next_src_reg + chunk_bytes;
           next_dst_reg <= next_dst_reg + chunk_bytes;
-          left_reg     <= left_reg - COUNT_W'(ten_beats_reg);
+          left_reg     <= left_reg - COUNT_W'(plan_beats);
         end
       end
     end
   end
 
-  // Beats of the next read chunk: N = min(left, BURST_MAX, words to 1 KB of src and of dst).
-  logic [PLAN_W-1:0] plan_beats;
-  always_comb begin
-    plan_beats = PLAN_W'(left_reg);
-    if (plan_beats > PLAN_BURST_MAX) plan_beats = PLAN_BURST_MAX;
-    if (plan_beats > words_to_kb(next_src_reg[KB_LOG-1:0]))
-      plan_beats = words_to_kb(next_src_reg[KB_LOG-1:0]);
-    if (plan_beats > words_to_kb(next_dst_reg[KB_LOG-1:0]))
-      plan_beats = words_to_kb(next_dst_reg[KB_LOG-1:0]);
-  end
-  wire [BEAT_W-1:0] tenure_plan = expect_write_reg ? chunk_beats_reg : BEAT_W'(plan_beats);
-  wire [`ZDMA_ADDR_W-1:0] tenure_addr = expect_write_reg ? next_dst_reg : next_src_reg;
-  wire [2:0] tenure_hburst = burst_of(PLAN_W'(tenure_plan));
+  // The CHECK cycle follows an accepted start: the registered command's status, or ABORTED for
+  // an abort in the start cycle or in this one, decides the validation ending of the next cycle.
+  // The command is the checker's copy, loaded at the start (a start in CHECK is not taken).
+  wire [`ZDMA_STATUS_W-1:0] cmd_status = validate(next_src_reg, next_dst_reg, left_reg);
+  assign val_status = (cmd_status != ST_NONE) ? cmd_status :
+      ((abort_at_start_reg || abort_pin) ? ST_ABORTED : ST_NONE);
+
   wire [BEAT_W-1:0] hburst_len = burst_len(m_hburst);
   wire [BEAT_W-1:0] burst_beats = burst_len(burst_hburst_reg);
   wire [`ZDMA_STATUS_W-1:0] end_status = err_seen_reg ? ST_BUS_ERROR :
@@ -395,8 +428,10 @@ module zdma_chan_chk #(
       handback_end_reg <= 1'b0;
       err_end_reg      <= 1'b0;
     end else begin
-      quick_end_reg <= busy && abort_pin && ((hs_state == HS_IDLE) || (hs_state == HS_REQ) ||
-                                         ((hs_state == HS_WAIT) && !arb_taken));
+      // An abort in the CHECK cycle ends through validation (an error found there wins).
+      quick_end_reg <= busy && abort_pin && !in_check &&
+          ((hs_state == HS_IDLE) || (hs_state == HS_REQ) ||
+           ((hs_state == HS_WAIT) && !arb_taken));
       handback_own_reg <= grant_take && abort_seen_reg;
       handback_end_reg <= handback_own_reg;
       err_end_reg <= err_own_second;
@@ -408,7 +443,7 @@ module zdma_chan_chk #(
   logic             ai_active_reg;
   logic             ai_valid_reg;
   logic [CNT_W-1:0] ai_cnt_reg;
-  wire              quiet_now = m_hready && lat_en;
+  wire              quiet_now = m_hready;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       // After a reset no tenure with wait states is in flight.
@@ -459,21 +494,40 @@ module zdma_chan_chk #(
   a_busy_no_ending :
   assert property (@(posedge clk) disable iff (!rst_n)
     !busy || (!done && !error && (status == ST_NONE)));
-  // A validation ending is posted the cycle after the start; otherwise the copy runs.
+  // An accepted start in t: CHECK in t+1, busy, no ending yet, no request and no bus traffic;
+  // CHECK in no other cycle.
+  a_check_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !in_check || (busy && (ctl_state == CTL_CHECK) && (hs_state == HS_IDLE) &&
+                  (mst_state == MST_IDLE) && (m_htrans == TR_IDLE)));
+  a_check_only_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctl_state != CTL_CHECK) || in_check);
+  // The validation ending is posted in t+2, from the command of t (a start in CHECK is not
+  // taken); otherwise the copy runs, the requester still idle in t+2.
   a_check_ending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !start_acc_prev_reg || (check_status_prev_reg == ST_NONE) ||
-    (!busy && (done || error) && (status == check_status_prev_reg)));
+    !post_check_reg || (val_status_reg == ST_NONE) ||
+    (!busy && (done || error) && (status == val_status_reg)));
   a_check_runs :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !start_acc_prev_reg || (check_status_prev_reg != ST_NONE) || busy);
+    !post_check_reg || (val_status_reg != ST_NONE) ||
+    (busy && (ctl_state == CTL_RD_REQ) && (hs_state == HS_IDLE) && (m_htrans == TR_IDLE)));
+  // The first request: the requester in REQ in t+3, unless an abort came in t+2.
+  a_check_first_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(post_check_prev_reg && (val_status_prev_reg == ST_NONE)) || abort_prev_reg ||
+    (hs_state == HS_REQ));
+  // A start in the CHECK cycle is ignored and flagged in the next cycle.
+  a_check_start_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(post_check_reg && start_prev_reg) || start_ignored);
   a_busy_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
     busy_prev_reg || !busy || start_acc_prev_reg);
   // The ending of a running transfer: BUS_ERROR over ABORTED over OK.
   a_run_ending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !busy_fell || ((done || error) && (status == end_status)));
+    !busy_fell || post_check_reg || ((done || error) && (status == end_status)));
   a_run_ok_all_copied :
   assert property (@(posedge clk) disable iff (!rst_n)
     !busy_fell || (status != ST_OK) || (left_reg == '0));
@@ -506,9 +560,10 @@ module zdma_chan_chk #(
   // No request in a cycle with abort high, and none once an abort is remembered.
   a_abort_no_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !((hs_prev_reg == HS_IDLE) && (hs_state == HS_REQ)) || (!abort_prev_reg && !abort_seen_reg));
+    !((hs_prev_reg == HS_IDLE) && (hs_state == HS_REQ)) ||
+    (!abort_prev_reg && !abort_seen_reg && !abort_at_start_reg));
   a_ctl_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_state <= CTL_WR_BURST);
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_state <= CTL_CHECK);
   a_mst_legal :
   assert property (@(posedge clk) disable iff (!rst_n) mst_state <= MST_HANDBACK);
 
@@ -579,7 +634,7 @@ module zdma_chan_chk #(
                                 (tenure_plan != '0) && (m_hburst == tenure_hburst)));
   a_plan_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !burst_close || burst_cut || (ten_beats_reg == tenure_plan));
+    !burst_close || burst_cut || (ten_beats_reg == burst_plan_reg));
 
   // Aborts: no new address phase once an abort is remembered (the one on the bus completes;
   // an abort in the very cycle of the grant may still let beat 0 out).
@@ -602,7 +657,9 @@ module zdma_chan_chk #(
   a_abort_to_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(ai_active_reg && ai_valid_reg && busy) || (ai_cnt_reg < LAT_AI_CNT));
-`endif  a_tenure_bound :
+`endif
+  // The tenure bound stays in runs without the latency bounds.
+  a_tenure_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     !arb_own || (ten_ready_reg <= BEAT_BURST_MAX));
 `endif
@@ -619,9 +676,17 @@ module zdma_chan_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) ctl_state == CTL_WR_REQ);
   c_ctl_wr_burst :
   cover property (@(posedge clk) disable iff (!rst_n) ctl_state == CTL_WR_BURST);
-  c_ctl_idle_rd_req :
+  c_ctl_check :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_state == CTL_CHECK);
+  c_ctl_idle_check :
   cover property (@(posedge clk) disable iff (!rst_n)
-    (ctl_prev_reg == CTL_IDLE) && (ctl_state == CTL_RD_REQ));
+    (ctl_prev_reg == CTL_IDLE) && (ctl_state == CTL_CHECK));
+  c_ctl_check_rd_req :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (ctl_prev_reg == CTL_CHECK) && (ctl_state == CTL_RD_REQ));
+  c_ctl_check_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (ctl_prev_reg == CTL_CHECK) && (ctl_state == CTL_IDLE));
   c_ctl_rd_req_burst :
   cover property (@(posedge clk) disable iff (!rst_n)
     (ctl_prev_reg == CTL_RD_REQ) && (ctl_state == CTL_RD_BURST));
@@ -733,18 +798,32 @@ module zdma_chan_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) busy_fell && done && (status == ST_OK));
   c_done_zero :
   cover property (@(posedge clk) disable iff (!rst_n)
-    start_acc_prev_reg && done && (status == ST_ZERO));
+    post_check_reg && done && (status == ST_ZERO));
   c_done_aborted :
   cover property (@(posedge clk) disable iff (!rst_n) busy_fell && done && (status == ST_ABORTED));
   c_done_aborted_check :
   cover property (@(posedge clk) disable iff (!rst_n)
-    start_acc_prev_reg && done && (status == ST_ABORTED));
+    post_check_reg && done && (status == ST_ABORTED));
   c_error_misaligned :
   cover property (@(posedge clk) disable iff (!rst_n)
-    start_acc_prev_reg && error && (status == ST_MISALIGNED));
+    post_check_reg && error && (status == ST_MISALIGNED));
   c_error_range :
   cover property (@(posedge clk) disable iff (!rst_n)
-    start_acc_prev_reg && error && (status == ST_RANGE));
+    post_check_reg && error && (status == ST_RANGE));
+  // Aborts around validation: in the start cycle, in CHECK, and in CHECK with a validation
+  // error that wins over it.
+  c_abort_at_start :
+  cover property (@(posedge clk) disable iff (!rst_n) start_acc && abort_pin && (validate(
+      src_addr, dst_addr, word_count
+  ) == ST_NONE));
+  c_abort_in_check :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    in_check && abort_pin && !abort_at_start_reg && (cmd_status == ST_NONE));
+  c_abort_in_check_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    in_check && abort_pin && ((cmd_status == ST_MISALIGNED) || (cmd_status == ST_RANGE)));
+  c_start_in_check :
+  cover property (@(posedge clk) disable iff (!rst_n) start && (ctl_state == CTL_CHECK));
   c_error_bus :
   cover property (@(posedge clk) disable iff (!rst_n)
     busy_fell && error && (status == ST_BUS_ERROR));

@@ -1,7 +1,7 @@
-// Checker of zdma_top, written from the interface and handshake specifications: at most one
-// owner, the master multiplexer routes the owner (zeros and IDLE with none), no stuck requester,
-// the hang condition never holds and hang never rises. It also runs the channel checker on every
-// channel, in the context of this arbiter (its GATE_DIV, NREQ and cg_en).
+// Checker of zdma_top, written from the interface, handshake and hang monitor specifications: at
+// most one owner, the master multiplexer routes the owner (zeros and IDLE with none), no stuck
+// requester, the hang condition never holds, hang never rises and the frozen pins follow the map
+// of the live state. It also runs the channel checker on every channel, in this arbiter's context.
 `include "zdma_defs.vh"
 module zdma_top_chk #(
     parameter int NREQ      = 4,
@@ -12,7 +12,6 @@ module zdma_top_chk #(
 ) (
     input logic                              clk,
     input logic                              rst_n,
-    input logic                              cg_en,
     input logic [     NREQ*`ZDMA_ADDR_W-1:0] src_addr,
     input logic [     NREQ*`ZDMA_ADDR_W-1:0] dst_addr,
     input logic [          NREQ*COUNT_W-1:0] word_count,
@@ -34,6 +33,8 @@ module zdma_top_chk #(
     input logic                              m_hready,
     input logic                              m_hresp,
     input logic                              hang,
+    input logic [             9*NREQ+14-1:0] hang_state,
+    input logic [             9*NREQ+14-1:0] frozen_state,
     input logic [                  NREQ-1:0] chan_req,
     input logic [                  NREQ-1:0] chan_cancel,
     input logic [                  NREQ-1:0] chan_own,
@@ -50,7 +51,10 @@ module zdma_top_chk #(
     input logic [                  NREQ-1:0] arb_gnt,
     input logic [                  NREQ-1:0] arb_taken,
     input logic                              arb_step_en,
+    input logic [         `ZDMA_PHASE_W-1:0] arb_phase,
     input logic [     `ZDMA_ARB_STATE_W-1:0] arb_state,
+    input logic [           `ZDMA_IDX_W-1:0] arb_winner,
+    input logic [           `ZDMA_IDX_W-1:0] arb_pointer,
     input logic [                  NREQ-1:0] arb_pending
 );
 
@@ -58,6 +62,10 @@ module zdma_top_chk #(
   localparam logic [3:0] HPROT_DATA = `ZDMA_HPROT_DATA;
   localparam logic [`ZDMA_HS_STATE_W-1:0] HS_WAIT = `ZDMA_HS_WAIT;
   localparam logic [`ZDMA_ARB_STATE_W-1:0] ARB_IDLE = `ZDMA_ARB_IDLE;
+  localparam int STATE_W = 9 * NREQ + 14;
+  localparam int ARB_BASE = 8 * NREQ;
+  // One bit wider than the phase, so that GATE_DIV 8 fits.
+  localparam logic [`ZDMA_PHASE_W:0] PHASE_LIMIT = GATE_DIV[`ZDMA_PHASE_W:0];
 
   // Requesters in WAIT, and the owner: its index and its master outputs.
   logic [        NREQ-1:0] waiting;
@@ -90,6 +98,35 @@ module zdma_top_chk #(
         owner_hwrite = chan_hwrite[k];
         owner_hwdata = chan_hwdata[k*HDATA_W+:HDATA_W];
       end
+    end
+  end
+
+  // The frozen-pin map of the hang monitor specification, least significant first.
+  logic [STATE_W-1:0] state_map;
+  always_comb begin
+    for (int k = 0; k < NREQ; k++) begin
+      state_map[8*k+:2]   = chan_hs_state[k*`ZDMA_HS_STATE_W+:`ZDMA_HS_STATE_W];
+      state_map[8*k+2+:3] = chan_ctl_state[k*`ZDMA_CTL_STATE_W+:`ZDMA_CTL_STATE_W];
+      state_map[8*k+5+:3] = chan_mst_state[k*`ZDMA_MST_STATE_W+:`ZDMA_MST_STATE_W];
+    end
+    state_map[ARB_BASE+:2]                     = arb_state;
+    state_map[ARB_BASE+2+:4]                   = arb_winner;
+    state_map[ARB_BASE+6+:4]                   = arb_pointer;
+    state_map[ARB_BASE+10+:NREQ]               = arb_pending;
+    state_map[ARB_BASE+10+NREQ+:`ZDMA_PHASE_W] = arb_phase;
+    state_map[ARB_BASE+13+NREQ]                = arb_step_en;
+  end
+
+  // Before a hang the frozen pins follow the live state one cycle late; reset clears both.
+  logic [STATE_W-1:0] state_map_prev_reg;
+  logic               hang_prev_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_map_prev_reg <= '0;
+      hang_prev_reg      <= 1'b0;
+    end else begin
+      state_map_prev_reg <= state_map;
+      hang_prev_reg      <= hang;
     end
   end
 
@@ -133,6 +170,17 @@ module zdma_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) m_hmaster == owner_idx);
   a_mux_hprot :
   assert property (@(posedge clk) disable iff (!rst_n) m_hprot == HPROT_DATA);
+  // The monitor's state input is the map; the frozen pins follow it while no hang is held.
+  a_state_map :
+  assert property (@(posedge clk) disable iff (!rst_n) hang_state == state_map);
+  a_frozen_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hang_prev_reg || (frozen_state == state_map_prev_reg));
+  // The divider phase runs 0 to GATE_DIV-1 and the step enable is phase 0.
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, arb_phase} < PHASE_LIMIT);
+  a_phase_step_en :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_step_en == (arb_phase == '0));
 `endif
 
   // Ordinary activity: every channel owns the bus, the bus passes between channels, all
@@ -157,7 +205,7 @@ module zdma_top_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) owner_any && m_hresp && m_hready);
 
 `ifndef ZDMA_TOP_CHK_NO_CHAN
-  // The channel checker on every channel; the latency figures hold where cg_en is high.
+  // The channel checker on every channel, in the context of this arbiter.
   for (genvar c = 0; c < NREQ; c++) begin : g_chan
     zdma_chan_chk #(
         .HDATA_W  (HDATA_W),
@@ -168,7 +216,6 @@ module zdma_top_chk #(
     ) u_chan_chk (
         .clk          (clk),
         .rst_n        (rst_n),
-        .lat_en       (cg_en),
         .src_addr     (src_addr[c*`ZDMA_ADDR_W+:`ZDMA_ADDR_W]),
         .dst_addr     (dst_addr[c*`ZDMA_ADDR_W+:`ZDMA_ADDR_W]),
         .word_count   (word_count[c*COUNT_W+:COUNT_W]),
@@ -211,7 +258,6 @@ bind zdma_top zdma_top_chk #(
 ) u_top_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .cg_en         (cg_en),
     .src_addr      (src_addr),
     .dst_addr      (dst_addr),
     .word_count    (word_count),
@@ -233,6 +279,8 @@ bind zdma_top zdma_top_chk #(
     .m_hready      (m_hready),
     .m_hresp       (m_hresp),
     .hang          (hang),
+    .hang_state    (hang_state),
+    .frozen_state  (frozen_state),
     .chan_req      (chan_req),
     .chan_cancel   (chan_cancel),
     .chan_own      (chan_own),
@@ -249,6 +297,9 @@ bind zdma_top zdma_top_chk #(
     .arb_gnt       (arb_gnt),
     .arb_taken     (arb_taken),
     .arb_step_en   (arb_step_en),
+    .arb_phase     (arb_phase),
     .arb_state     (arb_state),
+    .arb_winner    (arb_winner),
+    .arb_pointer   (arb_pointer),
     .arb_pending   (arb_pending)
 );

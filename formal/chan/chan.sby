@@ -1,7 +1,7 @@
 # Channel bench (run from the repository root): zdma_chan behind zdma_arb at NREQ 1. prv tasks
-# prove every channel and pair assertion except the chunk plan with abc pdr; kin tasks prove no
-# stuck state and the pair invariants by k-induction; cov tasks reach the covers with the
-# assertions removed (prv proves them) and covers unreachable by construction left out.
+# prove every channel and pair assertion and the bench's chunk-plan invariants with abc pdr; kin
+# tasks prove no stuck state and the pair invariants by k-induction; cov tasks reach the covers
+# with the assertions removed (prv proves them) and covers unreachable by construction left out.
 [tasks]
 prv_w32_d1 prv w32_d1
 prv_w32_d2 prv w32_d2
@@ -40,12 +40,9 @@ cov: smtbmc yices
 read_slang -f corner.f --top zdma_chan_fv zdma_req_hs.v zdma_arb.v zdma_chan_ctl.v zdma_ahb_master.v zdma_buf.v zdma_chan.v zdma_pair_chk.sv zdma_chan_chk.sv zdma_ahb_slave_env.sv zdma_chan_fv.sv
 prep -top zdma_chan_fv
 flatten
-# The chunk-plan assertions relate the checker's copy of src, dst and left to the channel's own
-# registers; they are checked in simulation and left out here (see the formal results).
-prv: chformal -remove zdma_chan_fv/*.a_plan_* zdma_chan_fv/*.a_run_ok_*
 # k-induction for no stuck state and the pair invariants (the channel's bus assertions are not
 # k-inductive: a slave may stall for any number of cycles).
-kin: chformal -remove zdma_chan_fv/u_chan_chk.* zdma_chan_fv/*a_latency_rg
+kin: chformal -remove zdma_chan_fv/u_chan_chk.* zdma_chan_fv/*a_latency_rg zdma_chan_fv/a_inv_*
 cov: chformal -assert -remove
 # With GATE_DIV 1 the step enable is never low.
 w32_d1: chformal -cover -remove zdma_chan_fv/*c_abort_step_low*
