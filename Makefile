@@ -34,6 +34,8 @@ include formal/cg_ctl/rules.mk
 include flow/rules.mk
 include tb/gls/rules.mk
 include tb/mutants/rules.mk
+# Coverage reads the test rules above.
+include tb/coverage/rules.mk
 
 test-bins: $(TEST_BINS)
 

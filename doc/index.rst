@@ -18,6 +18,7 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    results_formal_hang
    results_formal_chan
    results_flow
+   results_coverage
    results_gls
    results_mutants
    ahb_timeout

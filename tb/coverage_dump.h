@@ -3,6 +3,9 @@
 #pragma once
 #include <unistd.h>
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <cstdlib>
 #include <string>
