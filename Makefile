@@ -10,12 +10,13 @@ VERILATOR ?= verilator
 VL_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Irtl -CFLAGS "-O1 -std=c++17"
 
-.PHONY: all lint test elab formal pnr clean test-bins
+.PHONY: all lint test elab formal formal-ci pnr clean test-bins
 all: lint test elab
 
 # Each area adds its build rules, its binaries to TEST_BINS and its formal targets to FORMAL_TARGETS.
 TEST_BINS :=
 FORMAL_TARGETS :=
+FORMAL_CI_TARGETS :=
 include lint/rules.mk
 include tb/arb/rules.mk
 include tb/hang/rules.mk
@@ -43,17 +44,27 @@ test:
 	$(MAKE) -j$(JOBS) test-bins
 	BUILD=$(BUILD) tb/run-tests $(BUILD)/test tests/cases/*.list
 
-# Every formal bench in turn, each table kept; then all tables in one, and a line per bench.
-formal:
-	@mkdir -p $(BUILD)/formal; status=0; rm -f $(BUILD)/formal/summary.txt; \
-	for target in $(FORMAL_TARGETS); do \
+# $(1) the formal targets, $(2) their folder: each target in turn with its table kept, then all
+# tables in one and a line per target; any failure fails the whole.
+define formal_loop
+	@mkdir -p $(2); status=0; rm -f $(2)/summary.txt; \
+	for target in $(1); do \
 	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory $$target >$(BUILD)/formal/$$target.log 2>&1; then \
+	  if $(MAKE) --no-print-directory $$target >$(2)/$$target.log 2>&1; then \
 	    result=PASS; else result=FAIL; status=1; fi; \
-	  echo "$$target $$result $$(( $$(date +%s) - start ))s" >>$(BUILD)/formal/summary.txt; \
+	  echo "$$target $$result $$(( $$(date +%s) - start ))s" >>$(2)/summary.txt; \
 	done; \
-	for target in $(FORMAL_TARGETS); do echo "== $$target"; cat $(BUILD)/formal/$$target.log; done; \
-	echo "== summary: bench, result, time"; cat $(BUILD)/formal/summary.txt; exit $$status
+	for target in $(1); do echo "== $$target"; cat $(2)/$$target.log; done; \
+	echo "== summary: target, result, time"; cat $(2)/summary.txt; exit $$status
+endef
+
+# Every formal bench, whole.
+formal:
+	$(call formal_loop,$(FORMAL_TARGETS),$(BUILD)/formal)
+
+# The subset CI runs: each bench's key control properties at the corners that fit CI's time.
+formal-ci:
+	$(call formal_loop,$(FORMAL_CI_TARGETS),$(BUILD)/formal-ci)
 
 clean:
 	rm -rf $(BUILD)

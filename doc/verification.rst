@@ -56,7 +56,8 @@ A3   ``gnt`` only with ``step_en``, in GRANT, to ``winner``, with nobody owning
 A4   pending rules: cancel clears, else request sets, else grant clears, else hold
 A5   round robin: at the sample, ``winner`` is the first pending at or after ``pointer``
 A6   gated side unchanged while ``step_en`` is low; ``step_en`` follows the phase rule
-A7   request-to-grant within L_RG (given tenures of at most T cycles and ``cg_en`` high)
+A7   request-to-grant within L_RG, for every ``cg_en`` pattern (given tenures of at most T
+     cycles)
 A8   invariants I2 to I5 of :doc:`handshake`
 ==== =========================================================================================
 
@@ -66,6 +67,8 @@ IDLE in the second ERROR cycle; every accepted start ends in exactly one ending;
 validation ending; L_AI under a zero-wait slave.
 
 zdma_top (``sva/zdma_top_chk.sv``): at most one owner; the mux routes the owner; ``hang`` low.
+``sva/zdma_top_pair_bind.sv`` binds the pair checker onto zdma_top's vectors, so A1 to A8 run in
+every top-level test as well.
 
 zdma_hang_mon (``sva/zdma_hang_mon_chk.sv``): ``hang`` rises exactly HANG_CYC cycles after the
 condition starts, never earlier, never without it; ``frozen_state`` holds while ``hang`` is high;

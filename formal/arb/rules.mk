@@ -19,3 +19,13 @@ formal-arb:
 formal-arb-extra:
 	rm -rf $(FORMAL_ARB_DIR)/extra
 	python3 formal/arb/run.py $(FORMAL_ARB_DIR)/extra --jobs $(FORMAL_ARB_JOBS) --extra
+
+# CI's subset: the !stuck proofs with both engines, cover(stuck) and the state, branch and activity
+# covers at every corner, and the request-to-grant proofs at NREQ 1 to 3 and at the defaults.
+FORMAL_ARB_CI_RUNS := prove_ cover_ latency_pdr_n1_ latency_pdr_n2_ latency_pdr_n3_ \
+  latency_pdr_n4_d2_b16
+FORMAL_CI_TARGETS += formal-arb-ci
+.PHONY: formal-arb-ci
+formal-arb-ci:
+	rm -rf $(FORMAL_ARB_DIR)/ci
+	python3 formal/arb/run.py $(FORMAL_ARB_DIR)/ci --jobs $(FORMAL_ARB_JOBS) $(FORMAL_ARB_CI_RUNS)

@@ -15,6 +15,7 @@ FORMAL_CG_FOLDED := a_pins_are_registers,a_running
 
 .PHONY: formal-cg-ctl
 FORMAL_TARGETS += formal-cg-ctl
+FORMAL_CI_TARGETS += formal-cg-ctl
 
 formal-cg-ctl:
 	rm -rf $(FORMAL_CG_DIR) && mkdir -p $(FORMAL_CG_DIR)

@@ -6,6 +6,7 @@ FORMAL_HANG_DIR := $(BUILD)/formal/hang_mon
 
 .PHONY: formal-hang
 FORMAL_TARGETS += formal-hang
+FORMAL_CI_TARGETS += formal-hang
 
 formal-hang:
 	rm -rf $(FORMAL_HANG_DIR) && mkdir -p $(FORMAL_HANG_DIR)
