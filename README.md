@@ -1,31 +1,47 @@
 # zugzwang-dma
 
-A DMA subsystem for the I/O controller chips of PLC racks, in Verilog-2005, for 50 MHz on
-sky130hd: three cores and the subsystem top that joins them.
+Version 1.0. A DMA subsystem for the I/O controller chips of PLC racks, in Verilog-2005, for
+50 MHz on sky130hd: three cores and the subsystem top that joins them, and companion cores for
+the same chips, each usable alone.
+
+Release 1.0 holds:
 
 - `zdma_chan`: an AHB-Lite DMA channel with pin control (source, destination, word count, start,
-  abort in; done, error, status, busy, start-ignored out). SINGLE, INCR and INCR4/8/16 bursts,
-  no burst across a 1 KB boundary, HDATA_W 32 or 64, BURST_MAX 1 to 16.
+  abort in; done, error, status, busy, start-ignored out). The start command is registered and
+  validated one cycle later. SINGLE, INCR and INCR4/8/16 bursts, no burst across a 1 KB boundary,
+  HDATA_W 32 or 64, BURST_MAX 1 to 16.
 - `zdma_arb`: a clock-gated round-robin arbiter of 1 to 16 requesters that steps once every
   GATE_DIV (1 to 8) cycles while `cg_en` is high. An abort that arrives before the arbiter has
   sampled a request cancels it in every gated phase, so no requester can wait for a grant that
-  will never come.
+  will never come. Request-to-grant and abort-to-idle bounds hold for every `cg_en` pattern.
 - `zdma_hang_mon`: raises `hang` after HANG_CYC cycles of "a requester waits, the arbiter is idle,
-  nothing is pending" and freezes every state and pending bit on pins until `hang_clear`.
+  nothing is pending" and freezes every state and pending bit, and the arbiter's divider phase and
+  step enable, on pins until `hang_clear`.
 - `zdma_top`: NREQ channels, one arbiter, the AHB master multiplexer and the hang monitor on one
   AHB-Lite master port.
 
-The specification is in `doc/` (reStructuredText), starting at `doc/index.rst`; results of each
-target as run are in `doc/results_*.rst`, and the known issues in `doc/known_issues.rst`.
+Companion cores, each with its own file list, specification page, tests, formal bench and flow
+settings:
+
+- `zdma_ahb_timeout`: sits in front of one AHB-Lite slave, passes it through with no added cycle,
+  ends a data phase held for TIMEOUT_CYC cycles with ERROR and blocks the slave until it recovers;
+  debug capture of the timed-out transfer on pins.
+- `zdma_apb_bridge`: AHB-Lite slave to APB4 master for NAPB (1 to 16) I/O modules on an address
+  map, with byte strobes, PPROT, PSLVERR and an APB clock enable.
+- `zdma_cg_ctl`: glitch-free clock-gating controller with wake-on-request; its `cg_en` drives
+  `zdma_arb`; the gated clock leaves through the clock-gate wrapper `zdma_clock_gate`.
+
+The specification is in `doc/` (reStructuredText), starting at `doc/index.rst`; the results of
+each target as run are in `doc/results_*.rst`, and the known issues in `doc/known_issues.rst`.
 
 ## Layout
 
 | folder | content |
 | --- | --- |
 | `rtl/` | Verilog-2005, one module per file; `zdma_defs.vh`; `*.f` file lists per core and for the top |
-| `sva/` | bound SystemVerilog checkers, read by Verilator and by Yosys |
-| `formal/` | SymbiYosys and eqy benches: `arb`, `eqy`, `repro`, `hang_mon`, `chan`, `top` |
-| `tb/` | C++ Verilator tests with the AHB slave model and the reference models; `run-tests` |
+| `sva/` | bound SystemVerilog checkers and the plan's cover points, read by Verilator and by Yosys |
+| `formal/` | SymbiYosys and eqy benches, one folder per core and one for the top |
+| `tb/` | C++ Verilator tests with the AHB slave model and the reference models; `run-tests`; coverage, mutants and gate-level rules |
 | `tests/cases/` | test lists and traffic settings the project writes |
 | `tests/fixtures/` | the handshake module of *Formal for Post-Silicon Debug* and its fixed form |
 | `lint/` | lint and elaboration rules and the one waiver file |
@@ -33,25 +49,32 @@ target as run are in `doc/results_*.rst`, and the known issues in `doc/known_iss
 
 ## Build and test
 
-Needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc and Yices, eqy and
-Verible on PATH, and g++ and GNU make. The test command, which CI runs through `.ci/run`:
+Needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc, Yices and Bitwuzla,
+eqy, Verible, Python 3, g++ and GNU make on PATH. The test command, which CI runs through
+`.ci/run`:
 
-    make lint test elab
+    make lint test elab coverage formal-ci mutants
 
-Other targets: `make formal` (every formal bench; or `formal-arb`, `formal-eqy`, `formal-repro`,
-`formal-hang`, `formal-chan`, `formal-top` one by one) and `make pnr` (the stock OpenROAD flow on
-each block; needs `FLOW_HOME` and `PDK_ROOT`; outside the per-landing CI).
+What runs where:
 
-## What works today
+| target | where | what |
+| --- | --- | --- |
+| `make lint` | CI | Verilator `-Wall` and slang on every core and the top at their parameter corners, with the checkers; Verible's format check |
+| `make test` | CI | every unit, top-level, companion and system test in `tests/cases/*.list`, assertions on, from random initial state |
+| `make elab` | CI | Yosys reads every core: no latch (but the clock gate's one), loop, undriven or multiply driven net |
+| `make coverage` | CI | line and branch coverage of the first release, at least 90% per block and in total, and every cover point of the plan |
+| `make formal-ci` | CI | the formal subset: every bench's key control properties at the corners that fit CI's time (list in `doc/verification.rst`) |
+| `make mutants` | CI | 30 one-line RTL faults, deliberate test bugs, each applied to a copy and killed by its test |
+| `make formal` | outside CI | every formal bench whole, about an hour and a half on 8 cores: the latency and chunk-plan proofs at every corner, the top at 18 corners |
+| `make formal-arb-extra` | outside CI | the arbiter's latency proofs that stay undecided; fails while they do |
+| `make gls` | outside CI | the flow's synthesized netlist of `zdma_top`: reset from X in Icarus with every control output known, and the default-configuration top-level tests in Verilator; needs `FLOW_HOME` and `PDK_ROOT` |
+| `make pnr` | outside CI | the stock OpenROAD flow takes each block to a routed layout; needs `FLOW_HOME` and `PDK_ROOT`; hours |
 
-- `make test`: unit tests of the arbiter pair and of the hang monitor against C++ reference
-  models, and top-level tests of `zdma_top` against the AHB slave model and the reference models
-  of the copy and the grant order, at the defaults, NREQ 16 with GATE_DIV 8, HDATA_W 64, NREQ 1
-  and GATE_DIV 1; the planted-bug hang test; latency measured against the specification's
-  formulas.
-- `make formal-repro` reproduces the documents' table on their own module; `make formal-eqy`
-  shows the arbiter pair equivalent to their fixed module; `make formal-hang` proves the hang
-  monitor.
-- `make lint` and `make elab` at the parameter corners.
-- The results of the other formal benches and of the layout are in `doc/results_*.rst`, with what
-  was run and what was not.
+The formal benches outside CI take longer than CI's half hour; `make formal` runs them all, and
+the results pages say what each run gave.
+
+## What works in this release
+
+- The targets of the table above, as reported in the results pages, on the tree as released.
+- Known issues, with a line and a reason each, are in `doc/known_issues.rst`: none is a missing
+  feature, a data corruption or a hang of the first release.
