@@ -77,6 +77,8 @@ STATUS      0x018  RO  bits 1..0 state; bit 4 overflow (a delta saturated); bits
                        entries kept
 TRIG_POS    0x01C  RO  index of the trigger entry in the readout, and the trigger's cycle stamp
                        in bits 31..16 (cycles from arming, saturating)
+WINDOW      0x020  RW  readout page: the window at 0x800 shows entries WINDOW * 256 + i (DEPTH
+                       over 256); a value of DEPTH/256 or more is answered with PSLVERR
 ENTRY_LO    0x800  RO  entry i at 0x800 + 8i: the sample
 ENTRY_HI    0x804  RO  entry i at 0x804 + 8i: bits DELTA_W-1..0 ``delta``, bit 31 ``mark``
 =========== ====== === =========================================================================
@@ -86,6 +88,28 @@ entry kept. It reads through the RAM's read port with one wait state (PREADY low
 ACCESS cycle). Writes to a read-only register, an address outside the map, or a PRE/POST pair that
 does not fit are answered with PSLVERR and change nothing. Configuration written while not IDLE or
 DONE is answered with PSLVERR, except CTRL's ``disarm``.
+
+Register details
+----------------
+
+- Reset: every register 0 (PRE, POST, the enables, WINDOW), the state IDLE. Bits of MASK, MATCH
+  and EDGE above WIDTH are ignored on write and read as 0. ``s_paddr[1:0]`` is ignored. Reads of
+  an address outside the map return 0 with no PSLVERR; writes there are answered with PSLVERR.
+- CTRL: ``arm`` is taken in IDLE and DONE; a CTRL write without ``disarm`` in ARMED or TRIGGERED
+  is answered with PSLVERR. A write with ``disarm`` is always taken (to IDLE, the enable bits
+  left as they are while a capture runs); with ``arm`` and ``disarm`` together, ``disarm`` wins.
+  A CTRL write taken in IDLE or DONE also writes the enable bits.
+- Arming clears the entries kept, the pointers, the trigger index, the stamp, the delta and the
+  overflow. Disarming keeps the entries and STATUS, so a capture that never triggered can still be
+  read out. Entries at an index at or above the count read as 0; readout works in every state.
+- TRIG_POS's stamp counts cycles from the first armed cycle (0) to the trigger cycle, saturating
+  at 0xFFFF; it equals the sum of the deltas up to the trigger entry. While ARMED it shows the
+  running count and index 0.
+- APB timing: register read data and the address and PRE/POST checks are decided in SETUP, the
+  busy check in ACCESS. A readout read starts the RAM read in SETUP; ``s_pready`` is a register,
+  low in the first ACCESS cycle of an ENTRY read and high otherwise; PRDATA is stable over both
+  ACCESS cycles. ``s_pslverr`` is high only in ACCESS.
+- The probe is used in the cycle it arrives, with no input register.
 
 States
 ------
@@ -109,7 +133,13 @@ probe) & EDGE) != 0``, ``ext = ext_trig``; with the enabled sources, ``trigger``
 in the first armed cycle (there is no previous probe yet).
 
 An entry is stored in a cycle of ARMED or TRIGGERED when the probe differs from the last stored
-sample, in the first armed cycle, and in the trigger cycle (marked). ``delta`` of an entry counts
+sample, in the first armed cycle, and in the trigger cycle (marked). The trigger entry is written
+in the trigger cycle itself, while the state is still ARMED; the state is TRIGGERED from the next
+cycle, and DONE from the cycle after the POST-th entry after the trigger (with POST 0, TRIGGERED
+lasts one cycle and stores nothing). In ARMED the ring keeps min(count + 1, PRE + 1) entries, so
+the trigger entry's index is min(count, PRE), the count taken before the write. The overflow is
+set when a stored entry's true cycle count exceeded 2^DELTA_W - 1 (exactly the maximum does not
+set it); it stays set through the capture and is cleared at arming. ``delta`` of an entry counts
 the cycles from the previous stored entry (1 for changes in consecutive cycles; 0 for the first
 entry); it saturates at 2^DELTA_W - 1 and sets STATUS's overflow. With PRE = p, at most p entries
 before the trigger entry are kept (the oldest are overwritten in the ring), and exactly POST

@@ -10,7 +10,7 @@ ELAB_DIR := $(BUILD)/elab
 
 # The design blocks are linted and elaborated; the test wrapper of the arbiter with its
 # requesters is linted only, as it carries the pair checker.
-LINT_BLOCKS := zdma_arb zdma_chan zdma_hang_mon zdma_top zdma_ahb_timeout zdma_cg_ctl zdma_apb_bridge
+LINT_BLOCKS := zdma_arb zdma_chan zdma_hang_mon zdma_top zdma_ahb_timeout zdma_cg_ctl zdma_apb_bridge zdma_trace
 LINT_WRAPPERS := zdma_arb_pair
 
 # Sources: a block's file list, then any files it needs beyond the list.
@@ -21,6 +21,7 @@ LINT_FLIST_zdma_top := rtl/zdma_top.f
 LINT_FLIST_zdma_ahb_timeout := rtl/zdma_ahb_timeout.f
 LINT_FLIST_zdma_cg_ctl := rtl/zdma_cg_ctl.f
 LINT_FLIST_zdma_apb_bridge := rtl/zdma_apb_bridge.f
+LINT_FLIST_zdma_trace := rtl/zdma_trace.f
 LINT_FLIST_zdma_arb_pair := rtl/zdma_arb.f
 LINT_EXTRA_zdma_arb_pair := rtl/zdma_req_hs.v tb/zdma_arb_pair.v
 
@@ -43,6 +44,8 @@ LINT_CORNERS_zdma_cg_ctl := 1-1-1-1 1-4-2-16 16-16-8-65535 16-1-8-1 1-16-1-65535
 # The default address map is a function of NAPB, so the corners set NAPB alone.
 LINT_PARAMS_zdma_apb_bridge := NAPB
 LINT_CORNERS_zdma_apb_bridge := 1 4 16
+LINT_PARAMS_zdma_trace := WIDTH DEPTH DELTA_W
+LINT_CORNERS_zdma_trace := 1-4-4 32-64-16 32-1024-16 8-16-8
 LINT_PARAMS_zdma_arb_pair := $(LINT_PARAMS_zdma_arb)
 LINT_CORNERS_zdma_arb_pair := $(LINT_CORNERS_zdma_arb)
 
@@ -142,7 +145,8 @@ ELAB_GATE_SCRIPT := read_slang rtl/zdma_clock_gate.v --top zdma_clock_gate; \
   select -assert-none t:$$adlatch t:$$dlatchsr t:$$sr; check -assert
 ELAB_RUNS += elab-zdma_clock_gate
 .PHONY: elab-zdma_clock_gate
-elab-zdma_clock_gate: lint-tools lint-files-zdma_cg_ctl
+elab-zdma_clock_gate: lint-tools
+	@test -f rtl/zdma_clock_gate.v || { echo "missing file: rtl/zdma_clock_gate.v"; exit 1; }
 	@mkdir -p $(ELAB_DIR)
 	$(YOSYS) -q -l $(ELAB_DIR)/zdma_clock_gate.log -p '$(ELAB_GATE_SCRIPT)'
 
