@@ -15,8 +15,10 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    latency
    verification
    results_formal_eqy
+   results_formal_arb
    results_formal_hang
    results_formal_chan
+   results_formal_top
    results_flow
    results_coverage
    results_gls

@@ -1,6 +1,6 @@
 // Formal bench of the subsystem: zdma_top with every pin, cg_en and hang_clear free and the AHB
-// slave keeping the AHB-Lite slave rules; the top checker is bound by its own file and the
-// requester/arbiter pair checker is bound here onto the top's internal vectors.
+// slave keeping the AHB-Lite slave rules. The top checker and the requester/arbiter pair checker
+// are bound to zdma_top by their own files.
 `include "zdma_defs.vh"
 module zdma_top_fv #(
     parameter int NREQ      = 2,
@@ -23,6 +23,10 @@ module zdma_top_fv #(
     input logic                         hang_clear
 );
 
+  // Frozen pins: 8 state bits per channel and one pending bit per requester, then arbiter
+  // state, winner, pointer, divider phase and step enable.
+  localparam int FROZEN_W = 9 * NREQ + `ZDMA_ARB_STATE_W + 2 * `ZDMA_IDX_W + `ZDMA_PHASE_W + 1;
+
   logic [               NREQ-1:0] done;
   logic [               NREQ-1:0] error;
   logic [NREQ*`ZDMA_STATUS_W-1:0] status;
@@ -37,7 +41,7 @@ module zdma_top_fv #(
   logic [            HDATA_W-1:0] m_hwdata;
   logic [        `ZDMA_IDX_W-1:0] m_hmaster;
   logic                           hang;
-  logic [          9*NREQ+10-1:0] frozen_state;
+  logic [           FROZEN_W-1:0] frozen_state;
 
   zdma_top #(
       .NREQ     (NREQ),
@@ -84,22 +88,3 @@ module zdma_top_fv #(
   );
 
 endmodule
-
-bind zdma_top zdma_pair_chk #(
-    .NREQ     (NREQ),
-    .GATE_DIV (GATE_DIV),
-    .BURST_MAX(BURST_MAX)
-) u_pair_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .cg_en    (cg_en),
-    .step_en  (arb_step_en),
-    .arb_state(arb_state),
-    .hs_state (chan_hs_state),
-    .req      (chan_req),
-    .cancel   (chan_cancel),
-    .own      (chan_own),
-    .gnt      (arb_gnt),
-    .taken    (arb_taken),
-    .pending  (arb_pending)
-);
