@@ -2,33 +2,44 @@ Known issues
 ============
 
 One line and a reason each: failing tests, missed targets, features not yet built, weaknesses.
+None is a missing feature, a data corruption or a hang of the first release.
 
-- The latency bounds hold only with ``cg_en`` already high before the event (T + D cycles for
-  L_RG, T + 2D + 2 for L_AI); when the gating is switched on just before, a wait up to D longer was measured (72 for 70, 19 for 17 at the
-  defaults). The formulas are stated with that premise; no bound is given for the switching case.
+First release
+-------------
+
 - An abort ends a fixed-length burst (INCR4/8/16) early with IDLE; a slave that cannot tolerate
   early burst termination is not supported.
 - Verilator renames the port ``abort`` (a C library name) to ``__SYM__abort`` in its C++ model;
   the C++ harnesses use the renamed member, and the lint waiver for SYMRSVDWORD says why.
 - ``m_hwdata`` carries the burst buffer's read register, which is not reset (a RAM output): it is
   unknown in a four-state simulation until the buffer is first written. It is data only; no
-  control output depends on it.
-- Timing before layout, estimated outside any make target (``make pnr`` gives the figures of
-  record): the chunk-plan path into the address adders and the fan-out of ``m_hready`` into the
-  buffer write enables at NREQ 16 have the least slack, about 1.7 ns and 0.8 ns of 20 ns at the
-  slow corner.
-- Not proven formally, checked in simulation only: the chunk-plan assertions of the channel
-  checker (first address, HBURST and beat count of each burst, every word copied on an OK ending);
-  abc pdr had not converged after 12 minutes. See the channel's formal results.
-- The latency bounds are proven on the channel bench and at the top at NREQ 2; at the top at NREQ
-  4 and above they did not converge in 15 minutes and are checked in simulation only. The channel
-  checkers are not in the NREQ 16 top proofs for the same reason.
+  control output depends on it (``make gls`` checks every control output known after reset).
+- The request-to-grant assertion (A7) on the arbiter bench is undecided at NREQ 16 GATE_DIV 2
+  BURST_MAX 16 (L_RG 303): abc pdr ran out of its 900 s with and without the pair checker's
+  lemmas (``make formal-arb-extra``, which fails while it stays so). It holds in simulation there
+  and is proven at the other corners listed in the arbiter's formal results.
+- k-induction does not decide A7 at the defaults (Yices, depth 30); abc pdr proves it.
+- The latency bounds at the top for NREQ 4 and 16, and the channel checkers at NREQ 16, are left
+  out of the subsystem bench (they did not converge); they are proven on the arbiter and channel
+  benches and at the top at NREQ 1 and 2, and checked in every top-level simulation.
 - That a transfer with no abort eventually ends is not claimed formally (the slave may stall);
-  at most one ending per start is proven.
-- The request-to-grant assertion (A7) on the arbiter bench is proven at nine corners, the
-  defaults among them; at NREQ 4 GATE_DIV 8 BURST_MAX 16 and NREQ 16 GATE_DIV 2 BURST_MAX 16 abc
-  pdr did not decide it in 900 s, and k-induction does not decide it at the defaults
-  (``make formal-arb-extra``, which fails while they stay undecided). It is checked there in
-  simulation only.
-- Not yet built: simulation of the routed netlist (one top-level test, and reset from X in Icarus
-  with every control output known), which a release needs beside ``make pnr``.
+  at most one ending per start is proven. A slave that stalls for ever hangs its channel in OWN:
+  the companion core ``zdma_ahb_timeout`` is the remedy.
+- One branch of the AHB master (``if (resp_error)`` with HREADY high in the address state) is
+  reached only by a slave that breaks the two-cycle ERROR response; it is counted as missed by
+  ``make coverage`` (99.2% of branches), not excluded.
+- The routed netlist is not simulated; ``make gls`` simulates the synthesized netlist of
+  ``zdma_top`` at its defaults only, and Verilator there uses a replacement for the PDK's
+  rising-edge flop table, which it evaluates wrongly (the reason is in ``tb/gls/rules.mk``).
+
+Companion cores
+---------------
+
+- ``zdma_ahb_timeout``: a slave that holds HREADYOUT low with no data phase in progress is not
+  timed out (the counter runs only in a data phase); TIMEOUT_CYC 65535 is linted but not in the
+  formal bench.
+- ``zdma_apb_bridge``: NAPB 16 is covered by the C++ tests only, not by the formal bench; the
+  return of the unused APB state code to IDLE is unreachable from reset and so uncovered.
+- ``zdma_cg_ctl``: ``gclk``, like ``clk``, has no port delay in the constraints (a clock timed as
+  data against itself fails hold by construction); the sky130 clock-gate cell itself is not in
+  the formal bench or the C++ tests, which use the wrapper's simulation model.

@@ -34,6 +34,12 @@ target                   what it runs
 ``make formal-top``      the subsystem's bench: zdma_top at NREQ {1,4,16} x GATE_DIV {1,2,8} x
                          HDATA_W {32,64}
 ``make formal``          every bench in turn, their tables in one, a summary line per bench
+``make formal-ci``       the subset of the formal benches CI runs (below)
+``make coverage``        Verilator line and branch coverage of the first release from the test
+                         lists, 90% per block and in total, and the plan's cover points
+``make mutants``         30 one-line RTL faults, each applied to a copy and run against its test
+``make gls``             the synthesized netlist of zdma_top: reset from X in Icarus, top-level
+                         tests in Verilator (outside the per-landing CI)
 ``make pnr``             the stock OpenROAD flow on each block (outside the per-landing CI)
 ======================== ===================================================================
 
@@ -144,12 +150,28 @@ build folder by            removed (the documents' unfixed module)    HANG_CYC c
                                                                       and ``hang_clear`` releases them
 ========================== ========================================== ================================
 
+The 30 one-line RTL faults of ``make mutants`` are deliberate test bugs of the same kind, each
+applied to its own copy of the tree; their table is ``tb/mutants/mutants.tsv``
+(:doc:`results_mutants`). The trace buffer's system test uses the copy above.
+
+Formal in CI
+------------
+
+``make formal-ci`` runs, in turn: ``formal-arb-ci`` (the !stuck proofs with abc pdr and
+k-induction at NREQ {1,4,16} x GATE_DIV {1,2,8}, cover(stuck) unreached within 40, every state,
+branch and activity cover, and A7 at NREQ 1 to 3 and at the defaults), ``formal-eqy``,
+``formal-repro``, ``formal-hang``, ``formal-chan-ci`` (no stuck requester and the pair
+invariants by k-induction at every corner, every cover, the whole checker at BURST_MAX 4),
+``formal-top-ci`` (the top and pair checkers at NREQ 1 with every checker and at NREQ 16, at every
+GATE_DIV and HDATA_W, and their covers), and the companion cores' benches that fit. ``make
+formal`` runs every bench whole: the channel bench's full-burst proofs (several minutes a task),
+the subsystem bench at NREQ 2 and 4, and the companions' long corners. Each property of the
+benches is also a concurrent assertion of a bound checker that runs in ``make test``.
+
 Results
 -------
 
-The results of each formal target and of the layout, as run, are in the results chapters, each
-beside the target that produced it.
-
-``make formal`` on a clean clone of the landed tree (three runs at a time on a shared 8-core
-machine): formal-arb PASS (120 rows, 692 s), formal-eqy PASS (7 s), formal-repro PASS (8 s),
-formal-hang PASS (12 s), formal-chan PASS (93 s), formal-top PASS (776 s).
+The results of each target, as run, are in the results chapters, each beside the target that
+produced it: :doc:`results_formal_arb`, :doc:`results_formal_eqy`, :doc:`results_formal_hang`,
+:doc:`results_formal_chan`, :doc:`results_formal_top`, :doc:`results_coverage`,
+:doc:`results_mutants`, :doc:`results_gls`, :doc:`results_flow` and the companions' pages.
