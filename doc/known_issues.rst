@@ -14,10 +14,12 @@ First release
 - ``m_hwdata`` carries the burst buffer's read register, which is not reset (a RAM output): it is
   unknown in a four-state simulation until the buffer is first written. It is data only; no
   control output depends on it (``make gls`` checks every control output known after reset).
-- The request-to-grant assertion (A7) on the arbiter bench is undecided at NREQ 16 GATE_DIV 2
-  BURST_MAX 16 (L_RG 303): abc pdr ran out of its 900 s with and without the pair checker's
-  lemmas (``make formal-arb-extra``, which fails while it stays so). It holds in simulation there
-  and is proven at the other corners listed in the arbiter's formal results.
+- The request-to-grant assertion (A7) on the arbiter bench is undecided at NREQ 16 with
+  BURST_MAX 16: abc pdr ran out of its 900 s at GATE_DIV 2 (L_RG 303) with and without the pair
+  checker's lemmas, and at GATE_DIV 1 and 8 (L_RG 287 and 399) with them (``make
+  formal-arb-extra``, which fails while they stay so). The exhaustive search of the reference
+  model covers NREQ 1 to 5 only; at NREQ 16 the bound is checked in simulation (the unit tests
+  reach it exactly) and proven at the corners listed in the arbiter's formal results.
 - k-induction does not decide A7 at the defaults (Yices, depth 30); abc pdr proves it.
 - The latency bounds at the top for NREQ 4 and 16, and the channel checkers at NREQ 16, are left
   out of the subsystem bench (they did not converge); they are proven on the arbiter and channel

@@ -229,8 +229,10 @@ simulation.
 Not run
 -------
 
-- A7 at the parameter corners not in the tables above (among them NREQ 16, BURST_MAX 16 with
-  GATE_DIV 1 and 8): no proof was run.
+- A7 at the parameter corners not in the tables above. At NREQ 16, BURST_MAX 16 with GATE_DIV 1
+  and 8 (L_RG 287 and 399) abc pdr with the lemmas was run once, as ``make formal-arb-extra``'s
+  rows ``latency_pdr_inv_n16_d1_b16`` and ``latency_pdr_inv_n16_d8_b16``: both timed out at
+  900 s (undecided).
 - The lemmas at corners other than NREQ 4, GATE_DIV 8, BURST_MAX 16 and NREQ 16, GATE_DIV 2,
   BURST_MAX 16.
 
