@@ -22,6 +22,8 @@ include tb/arb/rules.mk
 include tb/hang/rules.mk
 include tb/top/rules.mk
 include tb/planted/rules.mk
+# The trace buffer's system test reuses the planted copy of the rules above.
+include tb/trace/rules.mk
 include tb/apb_bridge/rules.mk
 include tb/cg_ctl/rules.mk
 include formal/arb/rules.mk
@@ -32,6 +34,7 @@ include formal/chan/rules.mk
 include formal/top/rules.mk
 include formal/apb_bridge/rules.mk
 include formal/cg_ctl/rules.mk
+include formal/trace/rules.mk
 include flow/rules.mk
 include tb/gls/rules.mk
 include tb/mutants/rules.mk

@@ -29,4 +29,5 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    cg_ctl
    results_formal_cg_ctl
    trace
+   results_formal_trace
    known_issues

@@ -65,7 +65,7 @@ Registers
 =========== ====== === =========================================================================
 name        offset acc content
 =========== ====== === =========================================================================
-CTRL        0x000  RW  bit 0 ``arm`` (write 1: arm, from any state), bit 1 ``disarm`` (write 1:
+CTRL        0x000  RW  bit 0 ``arm`` (write 1: arm, in IDLE or DONE), bit 1 ``disarm`` (write 1:
                        to IDLE), reads 0; bits 4..6 ``en_match``, ``en_edge``, ``en_ext``; bit 8
                        ``combine_and`` (1: every enabled source at once; 0: any)
 MASK        0x004  RW  bits compared by the match
@@ -92,7 +92,8 @@ DONE is answered with PSLVERR, except CTRL's ``disarm``.
 Register details
 ----------------
 
-- Reset: every register 0 (PRE, POST, the enables, WINDOW), the state IDLE. Bits of MASK, MATCH
+- Reset: every register 0 (PRE, POST, the enables, WINDOW), the state IDLE. WINDOW is not
+  configuration: it may be written in every state. Bits of MASK, MATCH
   and EDGE above WIDTH are ignored on write and read as 0. ``s_paddr[1:0]`` is ignored. Reads of
   an address outside the map return 0 with no PSLVERR; writes there are answered with PSLVERR.
 - CTRL: ``arm`` is taken in IDLE and DONE; a CTRL write without ``disarm`` in ARMED or TRIGGERED
@@ -155,7 +156,7 @@ Verification
 - C++ tests (``tb/trace/``): an APB master driver and a reference model of the capture written from
   this page; every trigger kind, windows at both ends of their range, a delta that saturates,
   reset in operation, random initial state.
-- System test: a test wrapper in ``tb/`` probes ``zdma_top``'s requester states, arbiter state,
+- System test: a test wrapper in ``tb/trace/`` probes ``zdma_top``'s requester states, arbiter state,
   pending bits and step enable, with ``hang`` as the external trigger, runs the planted-bug hang (a
   deliberate test bug in a copy of ``zdma_req_hs``), reads the trace out and checks that it shows
   the abort in the enable-low cycle before the hang.

@@ -152,7 +152,8 @@ build folder by            removed (the documents' unfixed module)    HANG_CYC c
 
 The 30 one-line RTL faults of ``make mutants`` are deliberate test bugs of the same kind, each
 applied to its own copy of the tree; their table is ``tb/mutants/mutants.tsv``
-(:doc:`results_mutants`). The trace buffer's system test uses the copy above.
+(:doc:`results_mutants`). The trace buffer's system test ``trace_sys_planted`` runs on the
+planted copy above too, and says so in its output.
 
 Formal in CI
 ------------

@@ -58,6 +58,7 @@ LINT_CHECKERS_zdma_chan := sva/zdma_req_hs_chk.sv
 LINT_CHECKERS_zdma_hang_mon := sva/zdma_hang_mon_chk.sv
 LINT_CHECKERS_zdma_apb_bridge := sva/zdma_apb_bridge_chk.sv
 LINT_CHECKERS_zdma_cg_ctl := sva/zdma_cg_ctl_chk.sv
+LINT_CHECKERS_zdma_trace := sva/zdma_trace_chk.sv
 LINT_CHECKERS_zdma_top := $(LINT_CHECKERS_zdma_arb) $(LINT_CHECKERS_zdma_chan) \
   $(LINT_CHECKERS_zdma_hang_mon) sva/zdma_chan_chk.sv sva/zdma_top_chk.sv sva/zdma_pair_chk.sv \
   sva/zdma_top_pair_bind.sv sva/zdma_plan_cov_hs.sv sva/zdma_plan_cov_arb.sv \

@@ -1,6 +1,7 @@
 # tb/planted: the top-level hang test. The planted zdma_req_hs.v is a deliberate test bug, made in
 # the build folder from rtl/zdma_req_hs.v by the rule below (the abort exit of WAIT removed) and
-# built into hang_top_planted only; hang_top_fixed runs the same stimulus on the product top.
+# built into hang_top_planted and the trace buffer's trace_sys_planted only; hang_top_fixed runs
+# the same stimulus on the product top.
 PLANTED_DIR := $(BUILD)/tb/planted
 PLANTED_ABORT_EXIT := else if (abort && !taken) state_next = `ZDMA_HS_IDLE;
 PLANTED_DEPS := tb/planted/planted_tb.cpp tb/hang/hang_model.h tb/hang/port_bits.h \
@@ -12,7 +13,7 @@ $(PLANTED_DIR)/zdma_req_hs.v: rtl/zdma_req_hs.v tb/planted/rules.mk
 	mkdir -p $(@D)
 	[ "$$(grep -cF '$(PLANTED_ABORT_EXIT)' $<)" = 1 ] || \
 	  { echo "abort exit of WAIT not found once in $<"; exit 1; }
-	{ echo '// zdma_req_hs, planted copy: a deliberate test bug, for the test hang_top_planted only.'; \
+	{ echo '// zdma_req_hs, planted copy: a deliberate test bug, for hang_top_planted and trace_sys_planted only.'; \
 	  echo '// Made from rtl/zdma_req_hs.v by tb/planted/rules.mk, the abort exit of WAIT removed:'; \
 	  echo '// WAIT ignores abort, as in the unfixed module of Formal for Post-Silicon Debug, section'; \
 	  echo '// "A Hypothesis, Then a Proof". The cancel still clears the pending bit: the requester hangs.'; \
