@@ -30,6 +30,9 @@ settings:
   map, with byte strobes, PPROT, PSLVERR and an APB clock enable.
 - `zdma_cg_ctl`: glitch-free clock-gating controller with wake-on-request; its `cg_en` drives
   `zdma_arb`; the gated clock leaves through the clock-gate wrapper `zdma_clock_gate`.
+- `zdma_trace`: trigger-and-capture trace buffer for the handshake signals: mask/match, edge and
+  external triggers, a pre- and post-trigger window, store-on-change entries with cycle counts in a
+  RAM behind a wrapper, configuration and readout through an APB4 slave.
 
 The specification is in `doc/` (reStructuredText), starting at `doc/index.rst`; the results of
 each target as run are in `doc/results_*.rst`, and the known issues in `doc/known_issues.rst`.
