@@ -24,6 +24,7 @@ include tb/top/rules.mk
 include tb/planted/rules.mk
 # The trace buffer's system test reuses the planted copy of the rules above.
 include tb/trace/rules.mk
+include tb/ahb_timeout/rules.mk
 include tb/apb_bridge/rules.mk
 include tb/cg_ctl/rules.mk
 include formal/arb/rules.mk
@@ -32,6 +33,7 @@ include formal/repro/rules.mk
 include formal/hang_mon/rules.mk
 include formal/chan/rules.mk
 include formal/top/rules.mk
+include formal/ahb_timeout/rules.mk
 include formal/apb_bridge/rules.mk
 include formal/cg_ctl/rules.mk
 include formal/trace/rules.mk

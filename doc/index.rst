@@ -24,6 +24,7 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    results_gls
    results_mutants
    ahb_timeout
+   results_formal_ahb_timeout
    apb_bridge
    results_formal_apb_bridge
    cg_ctl

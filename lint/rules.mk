@@ -56,6 +56,7 @@ LINT_CHECKERS_zdma_arb := sva/zdma_arb_chk.sv
 # zdma_top_chk binds it.
 LINT_CHECKERS_zdma_chan := sva/zdma_req_hs_chk.sv
 LINT_CHECKERS_zdma_hang_mon := sva/zdma_hang_mon_chk.sv
+LINT_CHECKERS_zdma_ahb_timeout := sva/zdma_ahb_timeout_chk.sv
 LINT_CHECKERS_zdma_apb_bridge := sva/zdma_apb_bridge_chk.sv
 LINT_CHECKERS_zdma_cg_ctl := sva/zdma_cg_ctl_chk.sv
 LINT_CHECKERS_zdma_trace := sva/zdma_trace_chk.sv
