@@ -24,9 +24,10 @@ First release
 - The latency bounds at the top for NREQ 4 and 16, and the channel checkers at NREQ 16, are left
   out of the subsystem bench (they did not converge); they are proven on the arbiter and channel
   benches and at the top at NREQ 1 and 2, and checked in every top-level simulation.
-- That a transfer with no abort eventually ends is not claimed formally (the slave may stall);
-  at most one ending per start is proven. A slave that stalls for ever hangs its channel in OWN:
-  the companion core ``zdma_ahb_timeout`` is the remedy.
+- That a transfer with no abort eventually ends is not claimed formally: AHB-Lite lets a slave
+  hold HREADY low for ever, and the owning channel then waits, as AHB-Lite requires; at most one
+  ending per start is proven. The companion core ``zdma_ahb_timeout`` ends such a data phase with
+  ERROR, and its system test shows the channel ending with BUS_ERROR.
 - One branch of the AHB master (``if (resp_error)`` with HREADY high in the address state) is
   reached only by a slave that breaks the two-cycle ERROR response; it is counted as missed by
   ``make coverage`` (99.2% of branches), not excluded.
