@@ -4,16 +4,16 @@ Layout results
 These are the figures of ``make pnr`` as run: the stock OpenROAD flow (OpenROAD 26Q2, Yosys 0.69
 with the slang frontend) takes each block at its default parameters to a routed layout on
 sky130hd. Setup and hold are checked at the slow corner (ss, 100 C, 1.60 V) and the fast corner
-(ff, -40 C, 1.95 V) after extraction of the routed layout.
+(ff, -40 C, 1.95 V) after extraction of the routed layout; ``flow/check-pnr`` fails a block that
+is not fully routed, has a router DRC violation or a negative slack at either corner.
 
-Command, from the repository root, on a clone of the tree::
+Runs, from the repository root on clones of the tree:
 
-    make pnr PNR_CORES=2
-
-Two runs were made: run A on a snapshot of the working tree taken before the last edits of
-zdma_chan_ctl, zdma_ahb_master, zdma_arb and zdma_top (comments, an illegal-state branch of the AHB
-master and a lint attribute), with ``PNR_CORES=2``; run B on the landed tree with ``PNR_CORES=4``.
-Run B of zdma_top had not finished when the tree landed; its row is that of run A.
+- first release: ``make pnr PNR_CORES=2 PNR_BLOCKS="zdma_arb zdma_chan zdma_hang_mon"`` and
+  ``make pnr-zdma_top PNR_CORES=3``, on the tree with the registered start command and the
+  divider phase in the frozen state (the RTL of release 1.0), on a machine shared with other
+  builds (load 10 to 20);
+- companion cores: ``make pnr-<block> PNR_CORES=2`` for each, on its RTL as released.
 
 Constraints
 -----------
@@ -21,48 +21,54 @@ Constraints
 One clock ``clk`` of 20 ns (50 MHz) with 0.25 ns of uncertainty. Every other port is synchronous
 to ``clk`` and has an input or output delay: at most 6 ns (30% of the period, the neighbour's
 clock-to-output, logic and wiring), at least 0 ns (hold is checked on every port). Inputs are
-driven by a ``sky130_fd_sc_hd__buf_2``; outputs drive 20 fF. There are no timing exceptions.
+driven by a ``sky130_fd_sc_hd__buf_2``; outputs drive 20 fF. There are no timing exceptions. The
+clock-gating controller's gated clock ``gclk`` is a generated clock at its clock-gate cell and,
+like ``clk``, has no port delay (:doc:`cg_ctl`).
 
 Results
 -------
 
 Slack in ns; cells are the standard cells with tap cells, without fill; area in um^2.
 
-============= === ======= ======= ====== ====== ===== ====== ======= ======= ===
-block         run setup   hold    setup  hold   DRC   cells  area    core    run
-                  slow    slow    fast   fast                                min
-============= === ======= ======= ====== ====== ===== ====== ======= ======= ===
-zdma_arb      B   4.428   0.688   6.629  0.071  0     168    1291    2432    -
-zdma_hang_mon B   8.158   0.656   11.970 0.047  0     486    4024    6277    -
-zdma_chan     B   4.324   0.662   6.680  0.030  0     4064   40309   80938   -
-zdma_top      A   0.913   0.648   9.888  0.041  0     17473  167856  340319  67
-============= === ======= ======= ====== ====== ===== ====== ======= ======= ===
+================ ======= ======= ====== ====== ===== ====== ======= =======
+block            setup   hold    setup  hold   DRC   cells  area    core
+                 slow    slow    fast   fast
+================ ======= ======= ====== ====== ===== ====== ======= =======
+zdma_arb         4.466   0.665   6.643  0.061  0     172    1313    2432
+zdma_hang_mon    8.158   0.656   11.970 0.047  0     486    4024    6277
+zdma_chan        3.323   0.670   6.895  0.017  0     4209   41172   82373
+zdma_top         2.055   0.639   11.226 0.040  0     17528  168115  340319
+zdma_ahb_timeout 4.615   0.679   6.706  0.038  0     935    9205    9774
+zdma_apb_bridge  2.580   0.658   6.046  0.034  0     1266   10704   19399
+zdma_cg_ctl      7.679   0.588   11.896 0.019  0     143    1150    2432
+zdma_trace       2.711   0.693   6.809  0.029  0     12096  159006  337130
+================ ======= ======= ====== ====== ===== ====== ======= =======
 
-Run times are those of run A; run B's were not recorded. Run A gave the same zdma_arb and zdma_hang_mon figures as run B, and zdma_chan at 2.046 ns of
-slow-corner setup slack with 4088 cells.
-
-Every net is routed in every block, the router reports no DRC violation, no antenna violation
-is left (the router added 3 diodes in zdma_top), and no slew, capacitance or fanout limit is
-violated. The 50 MHz target holds at both corners in every block.
+Every net is routed in every block, the router reports no DRC violation, and the 50 MHz target
+holds at both corners in every block. zdma_top took 92 minutes on three cores of the shared
+machine.
 
 Critical paths at the slow corner:
 
 - zdma_arb: ``own`` to ``gnt``. The grant is a function of ``own``, as specified, so this is a
   feed-through with 20 - 6 - 6 ns for the logic.
 - zdma_hang_mon: ``pending`` to the hang counter, through the hang condition.
-- zdma_chan: ``word_count`` to the ``status`` register, the validation at start (zero count,
-  range) straight from the pins.
-- zdma_top: the same path in channel 0, lengthened by hold buffers on the input; 0.913 ns left.
-
-The zdma_top path is the one to watch: the minimum input delay of 0 ns against a clock tree of
-about 1.6 ns makes the flow insert hold buffers on the pins (865 in zdma_top), and the
-validation logic behind ``word_count`` then has little setup margin left. Registering the start
-parameters before validation would remove the path from the pins.
+- zdma_chan and zdma_top: register to register, the words left through the chunk plan into the
+  destination (zdma_chan) or source (zdma_top) address register. The start command is registered before validation, so no path runs
+  from the ``word_count`` pins through the range adders any more: the slack at the top rose from
+  0.913 ns (the previous release's layout, validation from the pins) to 2.055 ns.
+- zdma_ahb_timeout: the write-data feed-through ``s_hwdata`` to ``m_hwdata`` (8 ns for the logic,
+  4.6 left).
+- zdma_apb_bridge: ``m_pslverr`` to ``s_hresp``, the AHB response decoded from the APB slave's as
+  specified.
+- zdma_cg_ctl: ``wake`` to the mode register, the wake that acts in the cycle it arrives.
+- zdma_trace: ``probe`` through the change detection and trigger logic to a RAM entry, the probe
+  used in the cycle it arrives.
 
 Not run
 -------
 
-- Simulation of the routed netlist (one top-level test, and reset from X in Icarus with every
-  control output known) is not part of ``make pnr`` and was not run.
+- Simulation of the routed netlist; ``make gls`` simulates the synthesized netlist of zdma_top
+  (:doc:`results_gls`).
 - Extraction uses the platform's single nominal RC model at both corners; no minimum or maximum
   RC corner was run.
