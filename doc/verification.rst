@@ -176,3 +176,8 @@ The results of each target, as run, are in the results chapters, each beside the
 produced it: :doc:`results_formal_arb`, :doc:`results_formal_eqy`, :doc:`results_formal_hang`,
 :doc:`results_formal_chan`, :doc:`results_formal_top`, :doc:`results_coverage`,
 :doc:`results_mutants`, :doc:`results_gls`, :doc:`results_flow` and the companions' pages.
+
+``make formal FORMAL_JOBS=7`` on a clean clone of the released tree, 8 cores: every bench PASS in
+36 minutes (formal-arb 198 s, formal-eqy 5 s, formal-repro 6 s, formal-hang 9 s, formal-chan
+439 s, formal-top 662 s, formal-ahb-timeout 580 s, formal-apb-bridge 15 s, formal-cg-ctl 17 s,
+formal-trace 215 s). ``make formal-ci`` in ``.ci/run``: 7 minutes.

@@ -68,7 +68,7 @@ What runs where:
 | `make coverage` | CI | line and branch coverage of the first release, at least 90% per block and in total, and every cover point of the plan |
 | `make formal-ci` | CI | the formal subset: every bench's key control properties at the corners that fit CI's time (list in `doc/verification.rst`) |
 | `make mutants` | CI | 30 one-line RTL faults, deliberate test bugs, each applied to a copy and killed by its test |
-| `make formal` | outside CI | every formal bench whole: the latency and chunk-plan proofs at every corner, the top at 18 corners; the largest benches took 16 to 42 minutes each with two jobs on a loaded machine (results pages) |
+| `make formal` | outside CI | every formal bench whole: the latency and chunk-plan proofs at every corner, the top at 18 corners; 36 minutes with `FORMAL_JOBS=7` on 8 cores, every bench PASS |
 | `make formal-arb-extra` | outside CI | the arbiter's latency proofs that stay undecided; fails while they do |
 | `make gls` | outside CI | the flow's synthesized netlist of `zdma_top`: reset from X in Icarus with every control output known, and the default-configuration top-level tests in Verilator; needs `FLOW_HOME` and `PDK_ROOT` |
 | `make pnr` | outside CI | the stock OpenROAD flow takes each block to a routed layout; needs `FLOW_HOME` and `PDK_ROOT`; hours |
