@@ -23,14 +23,6 @@ TEST_BINS += $(TB_TOP_BUILD)/$(1)/Vzdma_top
 TB_TOP_BINS += $(TB_TOP_BUILD)/$(1)/Vzdma_top
 endef
 
-# The same harness for a synthesized netlist at the defaults: no bound checker, and the harness
-# reads only zdma_top's ports. $(call tb_top_gate_level,build folder,Verilator sources)
-define tb_top_gate_level
-	@mkdir -p $(1)
-	$(VERILATOR) $(VL_TB_FLAGS) --top-module zdma_top -CFLAGS "-DZDMA_TB_GATE_LEVEL=1" \
-	  -Mdir $(1) -o Vzdma_top $(2) $(TB_TOP_CPP) > $(1).log 2>&1 || (tail -n 40 $(1).log; exit 1)
-endef
-
 TB_TOP_BINS :=
 $(eval $(call TB_TOP_CONFIG,def,4,2,32,16))
 $(eval $(call TB_TOP_CONFIG,n16g8,16,8,32,16))
