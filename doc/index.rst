@@ -31,4 +31,6 @@ synchronous active-low reset ``rst_n``; every port is synchronous to ``clk``.
    results_formal_cg_ctl
    trace
    results_formal_trace
+   sg
+   results_formal_sg
    known_issues
