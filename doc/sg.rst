@@ -6,7 +6,7 @@ front of one ``zdma_chan``, so that software queues many copies at once: it fetc
 starts the channel with it through the channel's own pins, waits for the channel's ending, writes
 a status word back into the descriptor and follows the next pointer until a descriptor flagged
 last. While the channel copies, the next descriptor is already being fetched (prefetch), so the
-channel restarts one cycle after its ``done``.
+channel restarts one cycle after its ``done`` once that prefetch has ended.
 
 The core is usable alone: file list ``rtl/zdma_sg.f``, shared definitions in
 ``rtl/zdma_sg_defs.vh``, tests in ``tb/sg/``, formal bench in ``formal/sg/``, flow settings in
@@ -163,9 +163,14 @@ At each start s_k the fetcher queues, in this order:
 1. WB(k-1), if k >= 1: the previous descriptor's write-back;
 2. F(k+1), if Dk is not LAST and Dk.NEXT is a multiple of 32: the prefetch.
 
-Jobs run one at a time, in queue order, each as soon as the previous has ended. Both jobs of s_k
-have ended before s_(k+1): the fetcher's bus side is idle at every start. So the bus sees, for a
-chain of three::
+Jobs run one at a time, in queue order, each as soon as the previous has ended. A job is *queued*
+from the first cycle of the state that its transition enters: the jobs of s_k in the START cycle
+s_k, F(0) in the first FETCH cycle, the final WB(k) in the first LAST cycle. The requester's
+``need`` is high in every cycle in which a job is queued and not yet in its tenure, the requester
+is IDLE, ``abort`` is low and the state is not STOP; so a job queued in cycle c is in REQ in c+1,
+and the second job of s_k is in REQ two cycles after the first one's ``burst_end``. Both jobs of
+s_k have ended before s_(k+1): the fetcher's bus side is idle at every start. So the bus sees, for
+a chain of three::
 
   F(0)  start D0  F(1)  [D0 ends]  start D1  WB(0)  F(2)  [D1 ends]  start D2  WB(1)
   [D2 ends]  WB(2)  done
@@ -181,8 +186,9 @@ Restart latency R = s_(k+1) - d_k is **1 cycle** whenever the prefetch has ended
    E = e_(k+1) - s_k <= 2 * L_RG + B_F + 6 + W
 
 cycles, where L_RG is the arbiter's request-to-grant bound of the system (:doc:`latency`, with the
-fetcher counted among the NREQ requesters and T the longest tenure of any of them), B_F the beats of
-a fetch (4 at HDATA_W 32, 2 at 64) and W the wait states of both jobs together. So R = 1 whenever
+fetcher counted among the NREQ requesters and T the longest tenure of any of them:
+T = max(BURST_MAX, B_F) + 1 + W), B_F the beats of a fetch (4 at HDATA_W 32, 2 at 64) and W the
+wait states of both jobs together. So R = 1 whenever
 the copy of Dk lasts at least E cycles (d_k - s_k >= E), and in every case
 
    R <= max(1, E - (d_k - s_k) + 1) <= 2 * L_RG + B_F + 5 + W
@@ -191,8 +197,16 @@ since the channel's shortest ending is two cycles after its start (a zero count)
 is queued at s_k, its requester is in REQ in s_k + 1, granted at most L_RG later, and its tenure is
 2 + W1 cycles (one beat and its data phase); F(k+1) is in REQ two cycles after that ``burst_end``,
 granted at most L_RG later, and its tenure is B_F + 1 + W2 cycles. With no WB(k-1) (k = 0) the
-bound is smaller by 4 + W1 + L_RG. ``make test`` measures R at every hand-off against this bound
-and against R = 1 (tests ``sg_restart_*``, ``sg_sys_*``).
+bound is smaller by 4 + W1 + L_RG. The hand-off formula is exact; the bound on R is an upper
+bound, not claimed tight. ``make test`` checks s_(k+1) = max(d_k, e_(k+1)) + 1 at every hand-off
+and R against the bound, and directed tests with a long copy show R = 1 (tests ``sg_restart_*``,
+``sg_sys_*``).
+
+To meet the formula when the prefetch ends in the hand-off cycle itself (e_(k+1) >= d_k), the last
+beat of F(k+1), which ``zdma_ahb_master`` presents on its buffer write port in its ``burst_end``
+cycle, goes straight into the registers that drive the channel pins. The master is reused with
+BURST_MAX = B_F: its buffer write port fills the descriptor registers by beat index, and its buffer
+read data is a register holding the STATUS word.
 
 A diagram of a hand-off with the prefetch done (zero-wait slave, D_k a long copy)::
 
@@ -223,45 +237,64 @@ code  state meaning
             for both to be idle
 ===== ===== =========================================================================
 
-Transitions, first match wins in each state (``bus idle``: no job queued or in its tenure, or the
-last one ending in this cycle with OKAY):
+Terms used in the table, for a cycle c:
+
+- *a job ends OKAY / with ERROR*: the job's ``burst_end`` is in c with the master's ``bus_error``
+  low / high (``bus_error`` is read only in the ``burst_end`` cycle).
+- *jobs ended*: no job is queued and the requester is IDLE, or the last queued job ends in c
+  (OKAY or ERROR).
+- *a next usable*: Dk is not LAST, Dk.NEXT is a multiple of 32 and F(k+1) ended OKAY, in c or
+  before.
+- *channel ended*: ``chan_busy`` is low in COPY (the channel posts its ending with ``busy`` low);
+  its code is ``chan_status``. A code other than OK, ZERO, MISALIGNED, RANGE or BUS_ERROR (the
+  channel gives none without ``chan_abort``) is taken as BUS_ERROR.
+
+Transitions, first match wins in each state:
 
 ===== ==================================================== ======= ===========================
 state condition                                            next    action
 ===== ==================================================== ======= ===========================
 IDLE  ``start``                                            CHECK   accepted start: register
                                                                    ``head_addr`` and ``abort``
+IDLE  otherwise                                            IDLE
 CHECK ``head_addr`` not a multiple of 32                   IDLE    error DESC_MISALIGNED
 CHECK abort now or in the start cycle                      IDLE    done ABORTED
 CHECK otherwise                                            FETCH   queue F(0)
 FETCH ``abort``                                            STOP    code ABORTED
 FETCH F(0) ends with ERROR                                 IDLE    error FETCH_ERROR
-FETCH F(0) ends with OKAY                                  START   hand D0 over
+FETCH F(0) ends OKAY                                       START   hand D0 over
+FETCH otherwise                                            FETCH
 START ``abort``                                            STOP    code ABORTED
 START otherwise                                            COPY
 COPY  ``abort``                                            STOP    code ABORTED
 COPY  a write-back ends with ERROR                         STOP    code WB_ERROR
-COPY  channel ended (``chan_busy`` low), code error        WAIT    code the channel's
-COPY  channel ended OK or ZERO, bus idle, a next usable    START   hand D(k+1) over
-COPY  channel ended OK or ZERO, bus idle, no next usable   LAST    queue WB(k)
+COPY  channel ended with an error code, jobs ended         IDLE    error, the channel's code
+COPY  channel ended with an error code                     WAIT    hold the channel's code
+COPY  channel ended OK or ZERO, jobs ended, a next usable  START   hand D(k+1) over
+COPY  channel ended OK or ZERO, jobs ended                 LAST    queue WB(k)
 COPY  channel ended OK or ZERO                             WAIT
 COPY  otherwise                                            COPY
 WAIT  ``abort``                                            STOP    code ABORTED
 WAIT  a write-back ends with ERROR                         STOP    code WB_ERROR
-WAIT  bus idle, channel error code held                    IDLE    error, the channel's code
-WAIT  bus idle, a next usable                              START   hand D(k+1) over
-WAIT  bus idle, no next usable                             LAST    queue WB(k)
+WAIT  jobs ended, a channel error code held                IDLE    error, the held code
+WAIT  jobs ended, a next usable                            START   hand D(k+1) over
+WAIT  jobs ended                                           LAST    queue WB(k)
+WAIT  otherwise                                            WAIT
 LAST  ``abort``                                            STOP    code ABORTED
 LAST  WB(k) ends with ERROR                                IDLE    error WB_ERROR
-LAST  WB(k) ends with OKAY                                 IDLE    the ending held for Dk
-STOP  channel not busy and requester IDLE                  IDLE    the stop's code
+LAST  WB(k) ends OKAY                                      IDLE    the ending held for Dk
+LAST  otherwise                                            LAST
+STOP  ``chan_busy`` low and the requester IDLE             IDLE    the stop's code
+STOP  otherwise                                            STOP
 ===== ==================================================== ======= ===========================
 
-"A next usable" means Dk is not LAST, Dk.NEXT is a multiple of 32 and F(k+1) ended with OKAY. "The
-ending held for Dk" in LAST is done OK if Dk is LAST, error DESC_MISALIGNED if Dk.NEXT is
-misaligned, error FETCH_ERROR if F(k+1) took ERROR. An ending is posted in the cycle after its
-transition: ``busy`` falls, ``done`` or ``error`` rises with ``status`` (and ``desc_addr`` shows the
-failing descriptor); the levels hold until the next accepted start.
+"The ending held for Dk" in LAST is done OK if Dk is LAST, error DESC_MISALIGNED if Dk.NEXT is
+misaligned, error FETCH_ERROR if F(k+1) took ERROR. A transition to START is a hand-off: it
+queues the jobs of the start, and a transition to STOP drops every job queued and not yet in its
+tenure. An ending is posted in the cycle after its transition: ``busy`` falls, ``done`` or
+``error`` rises with ``status`` (and ``desc_addr`` shows the failing descriptor); the levels hold
+until the next accepted start. At an accepted start in cycle t, ``done``, ``error``,
+``start_ignored`` and ``completed`` are cleared and ``status`` is NONE from t+1.
 
 ``desc_addr`` is ``head_addr`` from the CHECK cycle, Dk's address from s_k, and at an ending:
 
@@ -277,11 +310,13 @@ DESC_MISALIGNED                              the misaligned pointer itself
 WB_ERROR                                     the descriptor whose write-back failed
 ============================================ ==================================================
 
-``completed`` is cleared at an accepted start and counts write-backs whose data phase ended with
-OKAY, one cycle after that data phase, saturating at its all-ones value; ``irq`` pulses in the same
-cycle if that descriptor has IRQ set. A write-back under way when an abort comes completes its
-beat, as AHB-Lite requires, and counts; so ``completed`` always equals the number of STATUS words
-written in this walk.
+``completed`` is cleared at an accepted start and counts write-backs whose beat's data phase ended
+with OKAY, one cycle after that data phase (the write-back's ``burst_end`` with the master in its
+last data phase and ``bus_error`` low), saturating at its all-ones value; ``irq`` pulses in the
+same cycle if that descriptor has IRQ set. A write-back whose address phase is on the bus when an
+abort comes completes its beat, as AHB-Lite requires, and counts; one still in REQ or WAIT is
+cancelled or handed back with no beat and counts nothing. So ``completed`` always equals the number
+of STATUS words written in this walk.
 
 Errors and abort
 ----------------
@@ -294,17 +329,27 @@ Errors and abort
   finishes and is written back, then the walk ends with FETCH_ERROR at D(k+1)'s address.
 - **Misaligned pointer**: ``head_addr`` ends the walk in CHECK, with no bus traffic; a misaligned
   Dk.NEXT is not fetched: Dk finishes and is written back, then DESC_MISALIGNED.
-- **Write-back ERROR**: the walk stops at once with WB_ERROR: the channel is aborted if it copies
-  D(k+1), the queued prefetch is dropped.
-- **Abort**, in any state with ``busy`` high: the walk stops with ABORTED, unless it is already in
-  STOP (the first stop's code stands). ``chan_abort`` is high in every STOP cycle, so a channel
-  started in the cycle of the abort, or copying, ends with ABORTED; the fetcher's requester takes
-  ``abort`` (the pin, and every STOP cycle) as the channel's does: a request is cancelled, a grant
-  after the sample is handed back, a burst is cut after the beat on the bus. No job is queued and no
-  descriptor handed over after the abort. The walk ends with done ABORTED once the channel is not
-  busy and the requester is IDLE.
+- **Write-back ERROR**: the walk stops at once with WB_ERROR: if WB(k-1) fails while the
+  channel copies Dk, the channel is aborted and the queued prefetch F(k+1) dropped.
+- **Abort**, in the cycle of an accepted start or in any cycle with ``busy`` high, stops the walk
+  with ABORTED, except that a misaligned ``head_addr`` ends the walk in CHECK with DESC_MISALIGNED
+  (the check comes first, as in the channel), and that a walk already in STOP keeps the code of its
+  first stop. The abort wins over an ERROR or a channel ending in the same cycle: the ending is
+  ABORTED, and the STATUS words and ``completed`` say what was done. ``chan_abort`` is a register,
+  high in every STOP cycle: a channel still busy in the first STOP cycle ends with ABORTED (or
+  BUS_ERROR, if a beat on the bus takes ERROR); a channel that ended in the abort cycle keeps its
+  own ending. In every case the descriptor in the channel is not written back. The fetcher's
+  requester takes ``abort`` (the pin, and every STOP cycle) as the channel's does: a request is
+  cancelled, a grant after the sample is handed back, a burst is cut after the beat on the bus. No
+  job is queued and no descriptor handed over after the abort. The walk ends with done ABORTED the
+  cycle after the first STOP cycle with ``chan_busy`` low and the requester IDLE.
+- **Abort-to-idle of the walk**: ``busy`` falls at most L_AI + 2 cycles after the abort, where L_AI
+  is the abort-to-idle bound of :doc:`latency` for the system (NREQ requesters including the
+  fetcher, T as above): the channel sees ``chan_abort`` one cycle late and the ending is posted one
+  cycle after both are idle; the fetcher's own requester, which takes the pin at once, is idle
+  within L_AI.
 - **Start while busy** is ignored and raises ``start_ignored`` from the next cycle.
-- **Abort while not busy** is ignored.
+- **Abort while not busy**, other than in the cycle of an accepted start, is ignored.
 - **Reset in operation**: IDLE with HTRANS IDLE from the next cycle; every flag, count and code
   cleared. The channel shares the reset.
 
@@ -319,13 +364,16 @@ CHECK
 F(0) ERROR                 F(0) up to its two-cycle ERROR        error FETCH_ERROR, the cycle
                                                                 after F(0)'s ``burst_end``
 channel rejects Dk         WB(k-1), F(k+1) finish               error, channel code, the cycle
-                                                                after the last job ends
-F(k+1) ERROR, NEXT         WB(k)                                error, the cycle after WB(k)
-misaligned                                                      ends
+                                                                after max(d_k, the last job's
+                                                                ``burst_end``)
+F(k+1) ERROR, NEXT         WB(k)                                error, the cycle after WB(k)'s
+misaligned                                                      ``burst_end``
+last descriptor done       WB(k), in REQ two cycles after        done OK, the cycle after WB(k)'s
+                           max(d_k, the last job's end)         ``burst_end``
 WB ERROR                   tenure in progress cut; channel      error WB_ERROR, when both are
                            aborted                              idle, + 1
 abort                      tenure in progress cut; channel      done ABORTED, when both are
-                           aborted                              idle, + 1
+                           aborted                              idle, + 1; at most L_AI + 2
 ========================== ==================================== =============================
 
 Properties the bench proves
@@ -336,5 +384,7 @@ ending per accepted start, ``chan_start`` only with the channel idle and one cha
 start (every started descriptor ends exactly once), the jobs in queue order and never two at once,
 bus idle at every start, no job and no hand-off after a stop, the STATUS word and ``completed``
 rules, the AHB-Lite master rules of :doc:`channel` on the fetcher's port, and, on ``formal/sg/``
-with ``zdma_chan`` and ``zdma_arb`` at NREQ 2, that no requester is ever stuck. What ran is in
-:doc:`results_formal_sg`.
+with ``zdma_chan`` and ``zdma_arb`` at NREQ 2, that no requester is ever stuck. Its covers reach
+every state and every row of the transition table, and the activity: a descriptor fetched, a
+hand-off with R = 1, a chain of three done OK, an abort taken in each busy state, each error
+ending, ``irq``, ``completed`` saturating. What ran is in :doc:`results_formal_sg`.
