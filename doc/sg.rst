@@ -88,7 +88,9 @@ sg_state        out 3           the walk state (ZDMA_SG_S_*)
 =============== === =========== ==============================================================
 
 Every output is driven from a register, except ``arb_cancel`` and ``arb_req``, which are the
-requester's, as in the channel.
+requester's, as in the channel. ``chan_src_addr``, ``chan_dst_addr`` and ``chan_word_count`` are
+valid in the cycle ``chan_start`` is high, when the channel registers them; between starts they
+show the prefetch as it arrives.
 
 Descriptor
 ----------
@@ -127,6 +129,14 @@ One tenure per job: a fetch is one burst per descriptor. A descriptor whose fetc
 any beat is not used, whatever its other beats returned. Only a completed descriptor is written
 back: STATUS holds OK (1) or ZERO (2). A failing descriptor is not written; its address and code
 are on the pins.
+
+Memory ownership. The fetcher reads each descriptor once, by its fetch, and never reads STATUS:
+there is no ownership bit. F(k+1) runs at some time between s_k and s_(k+1), so software may change
+a descriptor only before its predecessor is handed over; a running walk cannot be extended by
+clearing LAST. NEXT = 0 is followed like any aligned pointer (there is no null terminator). A list
+with no LAST descriptor (a ring) is walked until an abort, ``completed`` saturating. A copy that
+writes the first 16 bytes of the next descriptor, or the STATUS word of the previous one, gives a
+result that depends on bus timing; the copy of Dj is seen by the fetches of D(j+2) and later.
 
 Status codes
 ------------
@@ -188,23 +198,25 @@ Restart latency R = s_(k+1) - d_k is **1 cycle** whenever the prefetch has ended
 cycles, where L_RG is the arbiter's request-to-grant bound of the system (:doc:`latency`, with the
 fetcher counted among the NREQ requesters and T the longest tenure of any of them:
 T = max(BURST_MAX, B_F) + 1 + W), B_F the beats of a fetch (4 at HDATA_W 32, 2 at 64) and W the
-wait states of both jobs together. So R = 1 whenever
-the copy of Dk lasts at least E cycles (d_k - s_k >= E), and in every case
+wait states of both jobs together. So R = 1 whenever the copy of Dk lasts at least E cycles
+(d_k - s_k >= E), and in every case
 
    R <= max(1, E - (d_k - s_k) + 1) <= 2 * L_RG + B_F + 5 + W
 
-since the channel's shortest ending is two cycles after its start (a zero count). Derivation: WB(k-1)
-is queued at s_k, its requester is in REQ in s_k + 1, granted at most L_RG later, and its tenure is
-2 + W1 cycles (one beat and its data phase); F(k+1) is in REQ two cycles after that ``burst_end``,
-granted at most L_RG later, and its tenure is B_F + 1 + W2 cycles. With no WB(k-1) (k = 0) the
-bound is smaller by 4 + W1 + L_RG. The hand-off formula is exact; the bound on R is an upper
-bound, not claimed tight. ``make test`` checks s_(k+1) = max(d_k, e_(k+1)) + 1 at every hand-off
+since the channel's shortest ending is two cycles after its start (a zero count). Derivation:
+WB(k-1) is queued at s_k, its requester is in REQ in s_k + 1, granted at most L_RG later, and its
+tenure is 2 + W1 cycles (one beat and its data phase); F(k+1) is in REQ two cycles after that
+``burst_end``, granted at most L_RG later, and its tenure is B_F + 1 + W2 cycles. With no WB(k-1)
+(k = 0) the bound is smaller by 4 + W1 + L_RG. The hand-off formula is exact; the bound on R is an
+upper bound, not claimed tight. ``make test`` checks s_(k+1) = max(d_k, e_(k+1)) + 1 at every hand-off
 and R against the bound, and directed tests with a long copy show R = 1 (tests ``sg_restart_*``,
 ``sg_sys_*``).
 
-To meet the formula when the prefetch ends in the hand-off cycle itself (e_(k+1) >= d_k), the last
-beat of F(k+1), which ``zdma_ahb_master`` presents on its buffer write port in its ``burst_end``
-cycle, goes straight into the registers that drive the channel pins. The master is reused with
+With the channel on the same arbiter, e_(k+1) = d_k cannot happen (the channel's last tenure ends
+the cycle before its ``done``, and the prefetch's tenure cannot overlap it), but e_(k+1) > d_k
+does. To meet the formula when the prefetch ends after the channel (e_(k+1) >= d_k), the last beat
+of F(k+1), which ``zdma_ahb_master`` presents on its buffer write port in its ``burst_end`` cycle,
+goes straight into the registers that drive the channel pins. The master is reused with
 BURST_MAX = B_F: its buffer write port fills the descriptor registers by beat index, and its buffer
 read data is a register holding the STATUS word.
 
@@ -324,7 +336,8 @@ Errors and abort
 - **Channel rejections and copy errors** (MISALIGNED, RANGE, BUS_ERROR, as the channel's error
   table): Dk is not written back; the jobs already queued (WB(k-1), and F(k+1), whose result is
   dropped) finish, then the walk ends with the channel's code. A zero count is a completed
-  descriptor (write-back ZERO) and the walk goes on.
+  descriptor (write-back ZERO) and the walk goes on; it still needs word-aligned SRC and DST, since
+  the channel checks alignment first, and its range is not checked.
 - **Fetch ERROR** of D0: the walk ends with FETCH_ERROR. Of D(k+1) during the copy of Dk: Dk
   finishes and is written back, then the walk ends with FETCH_ERROR at D(k+1)'s address.
 - **Misaligned pointer**: ``head_addr`` ends the walk in CHECK, with no bus traffic; a misaligned
@@ -335,7 +348,9 @@ Errors and abort
   with ABORTED, except that a misaligned ``head_addr`` ends the walk in CHECK with DESC_MISALIGNED
   (the check comes first, as in the channel), and that a walk already in STOP keeps the code of its
   first stop. The abort wins over an ERROR or a channel ending in the same cycle: the ending is
-  ABORTED, and the STATUS words and ``completed`` say what was done. ``chan_abort`` is a register,
+  ABORTED. After it, every descriptor before ``desc_addr`` was copied in full, but the write-back of
+  the one just before may have been dropped with the queue, so ``completed`` counts STATUS words
+  written, not copies done; ``desc_addr``'s own copy may be cut. ``chan_abort`` is a register,
   high in every STOP cycle: a channel still busy in the first STOP cycle ends with ABORTED (or
   BUS_ERROR, if a beat on the bus takes ERROR); a channel that ended in the abort cycle keeps its
   own ending. In every case the descriptor in the channel is not written back. The fetcher's
