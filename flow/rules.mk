@@ -1,7 +1,8 @@
 # pnr: the stock OpenROAD flow ($FLOW_HOME) takes each block to a routed layout on sky130hd,
 # one block at a time. A block fails unless every net is routed, the router leaves no DRC
 # violation and setup and hold slack are not negative at the slow and the fast corner.
-PNR_BLOCKS := zdma_arb zdma_chan zdma_hang_mon zdma_top zdma_ahb_timeout zdma_cg_ctl zdma_apb_bridge zdma_trace
+PNR_BLOCKS := zdma_arb zdma_chan zdma_hang_mon zdma_top zdma_ahb_timeout zdma_cg_ctl zdma_apb_bridge zdma_trace \
+  zdma_sg
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 2
 # A layout that has not finished in this many seconds fails.
