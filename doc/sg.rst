@@ -60,7 +60,7 @@ busy            out 1           a walk is running
 done            out 1           the walk ended with status OK or ABORTED (level)
 error           out 1           the walk ended with an error status (level)
 status          out 4           code of the walk's ending, table below (level)
-start_ignored   out 1           a start came while busy (level, cleared at the next start)
+start_ignored   out 1           a start came while busy (level, cleared at the next accepted start)
 irq             out 1           one-cycle pulse: a descriptor flagged IRQ was written back
 completed       out COMPLETED_W descriptors written back in this walk, saturating
 desc_addr       out 32          the current descriptor, or the failing one after an error
@@ -150,7 +150,7 @@ code name            ending when
 0    NONE            \-     after reset, and while a walk runs
 1    OK              done   the descriptor flagged LAST was written back
 2    ZERO            \-     write-back code of a descriptor with COUNT 0 (never a walk ending)
-3    ABORTED         done   ``abort`` came while busy
+3    ABORTED         done   ``abort`` came while busy, or in the cycle of the accepted start
 4    MISALIGNED      error  the channel ended a descriptor with MISALIGNED
 5    RANGE           error  the channel ended a descriptor with RANGE
 6    BUS_ERROR       error  the channel ended a descriptor with BUS_ERROR (an ERROR in its copy)
@@ -208,9 +208,9 @@ WB(k-1) is queued at s_k, its requester is in REQ in s_k + 1, granted at most L_
 tenure is 2 + W1 cycles (one beat and its data phase); F(k+1) is in REQ two cycles after that
 ``burst_end``, granted at most L_RG later, and its tenure is B_F + 1 + W2 cycles. With no WB(k-1)
 (k = 0) the bound is smaller by 4 + W1 + L_RG. The hand-off formula is exact; the bound on R is an
-upper bound, not claimed tight. ``make test`` checks s_(k+1) = max(d_k, e_(k+1)) + 1 at every hand-off
-and R against the bound, and directed tests with a long copy show R = 1 (tests ``sg_restart_*``,
-``sg_sys_*``).
+upper bound, not claimed tight. ``make test`` checks s_(k+1) = max(d_k, e_(k+1)) + 1 at every
+hand-off and R against the bound, and directed tests with a long copy show R = 1 (tests
+``sg_restart_*``, ``sg_sys_*``).
 
 With the channel on the same arbiter, e_(k+1) = d_k cannot happen (the channel's last tenure ends
 the cycle before its ``done``, and the prefetch's tenure cannot overlap it), but e_(k+1) > d_k
@@ -364,6 +364,10 @@ Errors and abort
   cycle after both are idle; the fetcher's own requester, which takes the pin at once, is idle
   within L_AI.
 - **Start while busy** is ignored and raises ``start_ignored`` from the next cycle.
+- **Interrupts**: ``irq`` pulses only for write-backs of descriptors flagged IRQ, never at an
+  ending. The end of a walk, failed, aborted or done, is the ``done`` and ``error`` levels, which
+  hold until the next accepted start: an integrator wires them to the interrupt controller as level
+  interrupts beside ``irq``.
 - **Abort while not busy**, other than in the cycle of an accepted start, is ignored.
 - **Reset in operation**: IDLE with HTRANS IDLE from the next cycle; every flag, count and code
   cleared. The channel shares the reset.
