@@ -10,7 +10,8 @@ ELAB_DIR := $(BUILD)/elab
 
 # The design blocks are linted and elaborated; the test wrapper of the arbiter with its
 # requesters is linted only, as it carries the pair checker.
-LINT_BLOCKS := zdma_arb zdma_chan zdma_hang_mon zdma_top zdma_ahb_timeout zdma_cg_ctl zdma_apb_bridge zdma_trace
+LINT_BLOCKS := zdma_arb zdma_chan zdma_hang_mon zdma_top zdma_ahb_timeout zdma_cg_ctl zdma_apb_bridge zdma_trace \
+  zdma_sg
 LINT_WRAPPERS := zdma_arb_pair
 
 # Sources: a block's file list, then any files it needs beyond the list.
@@ -22,6 +23,7 @@ LINT_FLIST_zdma_ahb_timeout := rtl/zdma_ahb_timeout.f
 LINT_FLIST_zdma_cg_ctl := rtl/zdma_cg_ctl.f
 LINT_FLIST_zdma_apb_bridge := rtl/zdma_apb_bridge.f
 LINT_FLIST_zdma_trace := rtl/zdma_trace.f
+LINT_FLIST_zdma_sg := rtl/zdma_sg.f
 LINT_FLIST_zdma_arb_pair := rtl/zdma_arb.f
 LINT_EXTRA_zdma_arb_pair := rtl/zdma_req_hs.v tb/zdma_arb_pair.v
 
@@ -46,6 +48,8 @@ LINT_PARAMS_zdma_apb_bridge := NAPB
 LINT_CORNERS_zdma_apb_bridge := 1 4 16
 LINT_PARAMS_zdma_trace := WIDTH DEPTH DELTA_W
 LINT_CORNERS_zdma_trace := 1-4-4 32-64-16 32-1024-16 8-16-8
+LINT_PARAMS_zdma_sg := HDATA_W COMPLETED_W
+LINT_CORNERS_zdma_sg := 32-16 32-1 64-32 64-1
 LINT_PARAMS_zdma_arb_pair := $(LINT_PARAMS_zdma_arb)
 LINT_CORNERS_zdma_arb_pair := $(LINT_CORNERS_zdma_arb)
 
@@ -60,6 +64,7 @@ LINT_CHECKERS_zdma_ahb_timeout := sva/zdma_ahb_timeout_chk.sv
 LINT_CHECKERS_zdma_apb_bridge := sva/zdma_apb_bridge_chk.sv
 LINT_CHECKERS_zdma_cg_ctl := sva/zdma_cg_ctl_chk.sv
 LINT_CHECKERS_zdma_trace := sva/zdma_trace_chk.sv
+LINT_CHECKERS_zdma_sg := sva/zdma_sg_chk.sv sva/zdma_req_hs_chk.sv
 LINT_CHECKERS_zdma_top := $(LINT_CHECKERS_zdma_arb) $(LINT_CHECKERS_zdma_chan) \
   $(LINT_CHECKERS_zdma_hang_mon) sva/zdma_chan_chk.sv sva/zdma_top_chk.sv sva/zdma_pair_chk.sv \
   sva/zdma_top_pair_bind.sv sva/zdma_plan_cov_hs.sv sva/zdma_plan_cov_arb.sv \
