@@ -27,6 +27,8 @@ include tb/trace/rules.mk
 include tb/ahb_timeout/rules.mk
 include tb/apb_bridge/rules.mk
 include tb/cg_ctl/rules.mk
+include tb/sg/rules.mk
+include tb/sg/sys.mk
 include formal/arb/rules.mk
 include formal/eqy/rules.mk
 include formal/repro/rules.mk
