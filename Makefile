@@ -39,6 +39,7 @@ include formal/ahb_timeout/rules.mk
 include formal/apb_bridge/rules.mk
 include formal/cg_ctl/rules.mk
 include formal/trace/rules.mk
+include formal/sg/rules.mk
 include flow/rules.mk
 include tb/gls/rules.mk
 include tb/mutants/rules.mk
