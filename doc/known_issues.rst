@@ -34,6 +34,13 @@ First release
 - The routed netlist is not simulated; ``make gls`` simulates the synthesized netlist of
   ``zdma_top`` at its defaults only, and Verilator there uses a replacement for the PDK's
   rising-edge flop table, which it evaluates wrongly (the reason is in ``tb/gls/rules.mk``).
+- ``sva/zdma_pair_chk.sv`` fails slang's ``-Weverything`` when read with ``ZDMA_CHK_NO_LATENCY``
+  (unused ``LAT_RG_U`` and ``lat_now``); ``make lint`` reads it without that macro, the way the
+  tests do, and passes.
+- The channel checker (``sva/zdma_chan_chk.sv``) assumes the two-cycle ERROR response: with a
+  slave that answers ERROR for one cycle only, which breaks AHB-Lite, ``a_err_second_idle`` and
+  ``a_err_ending`` fire (found by a probe bench of the scatter-gather fetcher). The channel's own
+  rule for that case (:doc:`channel`, error table) is not checked by any bench.
 
 Companion cores
 ---------------
@@ -46,3 +53,18 @@ Companion cores
 - ``zdma_cg_ctl``: ``gclk``, like ``clk``, has no port delay in the constraints (a clock timed as
   data against itself fails hold by construction); the sky130 clock-gate cell itself is not in
   the formal bench or the C++ tests, which use the wrapper's simulation model.
+- ``zdma_sg``: the restart-latency bound R and the prefetch bound E are checked in simulation
+  only (``make test``); the formal bench proves the exact hand-off rule and the walk's
+  abort-to-idle bound, not R. The formal bench runs at NREQ 2 with the channel at BURST_MAX 2 and 4
+  and GATE_DIV 1 and 2 (8 for the abort-to-idle bound only); wider systems are covered by the
+  system test (NREQ 4).
+- ``zdma_sg``: after an abort or a write-back ERROR, the descriptor copied just before
+  ``desc_addr`` may lack its STATUS word (its write-back is dropped with the queue), so
+  ``completed`` counts STATUS words written, not copies done; there is no ownership bit, and a
+  descriptor changed, or overwritten by a copy, while the walk runs may be read old, new or torn
+  (a probe saw a torn one at BURST_MAX 1). Both are stated in :doc:`sg`.
+- ``zdma_sg``: the unit tests at channel BURST_MAX 1 (``w32_b1_g8``) run without the channel
+  checker, whose abort-to-idle premise takes the channel's own bursts as the longest tenure, while
+  the fetcher's four-beat fetch is longer there.
+- ``zdma_sg`` is not in ``make coverage``, ``make mutants`` or ``make gls``, which measure the
+  first release.

@@ -13,7 +13,10 @@ Runs, from the repository root on clones of the tree:
   ``make pnr-zdma_top PNR_CORES=3``, on the tree with the registered start command and the
   divider phase in the frozen state (the RTL of release 1.0), on a machine shared with other
   builds (load 10 to 20);
-- companion cores: ``make pnr-<block> PNR_CORES=2`` for each, on its RTL as released.
+- companion cores: ``make pnr-<block> PNR_CORES=2`` for each, on its RTL as released;
+- ``make pnr PNR_CORES=2`` again on a clone of the released tree before the scatter-gather fetcher
+  was added: every block gave the figures below to the last digit (the flow is deterministic);
+- ``make pnr-zdma_sg PNR_CORES=2`` on the fetcher's RTL as released.
 
 Constraints
 -----------
@@ -42,6 +45,7 @@ zdma_ahb_timeout 4.615   0.679   6.706  0.038  0     935    9205    9774
 zdma_apb_bridge  2.580   0.658   6.046  0.034  0     1266   10704   19399
 zdma_cg_ctl      7.679   0.588   11.896 0.019  0     143    1150    2432
 zdma_trace       2.711   0.693   6.809  0.029  0     12096  159006  337130
+zdma_sg          4.284   0.649   6.572  0.033  0     2445   18928   23543
 ================ ======= ======= ====== ====== ===== ====== ======= =======
 
 Every net is routed in every block, the router reports no DRC violation, and the 50 MHz target
@@ -64,6 +68,8 @@ Critical paths at the slow corner:
 - zdma_cg_ctl: ``wake`` to the mode register, the wake that acts in the cycle it arrives.
 - zdma_trace: ``probe`` through the change detection and trigger logic to a RAM entry, the probe
   used in the cycle it arrives.
+- zdma_sg: ``abort`` to ``arb_cancel``, the requester's cancel, a feed-through as in the channel
+  (:doc:`handshake`).
 
 Not run
 -------

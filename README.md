@@ -33,6 +33,7 @@ settings:
 - `zdma_trace`: trigger-and-capture trace buffer for the handshake signals: mask/match, edge and
   external triggers, a pre- and post-trigger window, store-on-change entries with cycle counts in a
   RAM behind a wrapper, configuration and readout through an APB4 slave.
+- `zdma_sg`: scatter-gather descriptor fetcher in front of one `zdma_chan` (section below).
 
 The specification is in `doc/` (reStructuredText), starting at `doc/index.rst`; the results of
 each target as run are in `doc/results_*.rst`, and the known issues in `doc/known_issues.rst`.
@@ -68,7 +69,7 @@ What runs where:
 | `make coverage` | CI | line and branch coverage of the first release, at least 90% per block and in total, and every cover point of the plan |
 | `make formal-ci` | CI | the formal subset: every bench's key control properties at the corners that fit CI's time (list in `doc/verification.rst`) |
 | `make mutants` | CI | 30 one-line RTL faults, deliberate test bugs, each applied to a copy and killed by its test |
-| `make formal` | outside CI | every formal bench whole: the latency and chunk-plan proofs at every corner, the top at 18 corners; 36 minutes with `FORMAL_JOBS=7` on 8 cores, every bench PASS |
+| `make formal` | outside CI | every formal bench whole: the latency and chunk-plan proofs at every corner, the top at 18 corners; 36 minutes with `FORMAL_JOBS=7` on 8 cores, every bench PASS, before the scatter-gather bench was added (`make formal-sg` alone: 43 minutes with `FORMAL_JOBS=2`, PASS) |
 | `make formal-arb-extra` | outside CI | the arbiter's latency proofs that stay undecided; fails while they do |
 | `make gls` | outside CI | the flow's synthesized netlist of `zdma_top`: reset from X in Icarus with every control output known, and the default-configuration top-level tests in Verilator; needs `FLOW_HOME` and `PDK_ROOT` |
 | `make pnr` | outside CI | the stock OpenROAD flow takes each block to a routed layout; needs `FLOW_HOME` and `PDK_ROOT`; hours |
@@ -77,6 +78,38 @@ What runs where:
 targets (formal-ci 7 minutes, mutants under 2). The whole formal set takes longer than CI's half
 hour; `make formal` runs it, and the results
 pages say what each run gave.
+
+## Scatter-gather fetcher (zdma_sg)
+
+`zdma_sg` walks a linked list of 32-byte descriptors in memory (source, destination, word count
+with LAST and IRQ flags, next pointer, and a STATUS word it writes back) in front of one
+`zdma_chan`, which it drives through the channel's own pins. It has its own `zdma_req_hs` and
+AHB-Lite master, so in a system it is one more requester on `zdma_arb`; HDATA_W 32 or 64. While
+the channel copies, the next descriptor is fetched, and the channel restarts one cycle after its
+`done` whenever that prefetch has ended; `doc/sg.rst` gives the hand-off formula, the bound on the
+restart latency in general and the walk's abort-to-idle bound. Pins: head pointer, start, abort
+in; busy, done, error, a 4-bit status code, start-ignored, an interrupt pulse per IRQ-flagged
+descriptor written back, the count of descriptors written back and the current or failing
+descriptor's address out. Fetch and write-back ERROR, misaligned descriptor pointers, the
+channel's rejections and copy errors each end the walk with their own code; abort stops the walk
+and aborts the channel.
+
+What was run on it, on the tree as released:
+
+- `make test`: 63 unit tests (`tests/cases/sg.list`: the fetcher and its channel on `zdma_arb` at
+  NREQ 2, against a walk reference model; chains, burst shapes and 1 KB splits, every error and an
+  abort in every state, reset in operation, HDATA_W 32 and 64) and 12 system tests
+  (`tests/cases/sg_sys.list`: beside two plain channels on one arbiter at NREQ 4 and one master
+  port; copies, grant order, hand-off rule and bounds checked), all passing.
+- `make formal-sg` (in `make formal`): PASS, 25 tasks in 43 minutes with `FORMAL_JOBS=2`: the walk's
+  state machine, the AHB-Lite rules on its port, no stuck requester with `zdma_arb` at NREQ 2, one
+  ending per started descriptor, the stop on every error and on abort, the exact hand-off rule and
+  the abort-to-idle bound, every cover reached; `make formal-sg-ci` (in CI): PASS in 84 s.
+  The bench's limits are in `doc/results_formal_sg.rst`.
+- `make lint` and `make elab`: four corners of HDATA_W and COMPLETED_W, with the bound checker.
+- `make pnr-zdma_sg`: routed, 0 DRC, setup slack 4.284 ns at the slow corner and positive hold at
+  both corners at 50 MHz (`doc/results_flow.rst`).
+- Not run on it: coverage, mutants and gate-level simulation, which cover the first release only.
 
 ## What works in this release
 
