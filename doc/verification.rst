@@ -180,6 +180,6 @@ produced it: :doc:`results_formal_arb`, :doc:`results_formal_eqy`, :doc:`results
 ``make formal FORMAL_JOBS=7`` on a clean clone of the released tree, 8 cores: every bench PASS in
 36 minutes (formal-arb 198 s, formal-eqy 5 s, formal-repro 6 s, formal-hang 9 s, formal-chan
 439 s, formal-top 662 s, formal-ahb-timeout 580 s, formal-apb-bridge 15 s, formal-cg-ctl 17 s,
-formal-trace 215 s). ``make formal-ci`` in ``.ci/run``: 7 minutes. The scatter-gather fetcher's
-bench came after that run: ``make formal-sg`` alone took 43 minutes with ``FORMAL_JOBS=2``, and
-its CI subset ``formal-sg-ci`` 84 s (:doc:`results_formal_sg`).
+formal-trace 215 s). The scatter-gather fetcher's bench came after that run: ``make formal-sg``
+alone took 43 minutes with ``FORMAL_JOBS=2`` (:doc:`results_formal_sg`). ``make formal-ci`` in
+``.ci/run``, with the fetcher's subset ``formal-sg-ci`` (97 s of it): 9 minutes.

@@ -74,8 +74,8 @@ What runs where:
 | `make gls` | outside CI | the flow's synthesized netlist of `zdma_top`: reset from X in Icarus with every control output known, and the default-configuration top-level tests in Verilator; needs `FLOW_HOME` and `PDK_ROOT` |
 | `make pnr` | outside CI | the stock OpenROAD flow takes each block to a routed layout; needs `FLOW_HOME` and `PDK_ROOT`; hours |
 
-`.ci/run` on a clean clone with an empty HOME took 15 minutes on 8 cores for the six CI
-targets (formal-ci 7 minutes, mutants under 2). The whole formal set takes longer than CI's half
+`.ci/run` on a clean clone with an empty HOME took 17 minutes on 8 cores for the six CI
+targets (formal-ci 9 minutes, mutants under 2). The whole formal set takes longer than CI's half
 hour; `make formal` runs it, and the results
 pages say what each run gave.
 
