@@ -42,7 +42,7 @@ each target as run are in `doc/results_*.rst`, and the known issues in `doc/know
 
 | folder | content |
 | --- | --- |
-| `rtl/` | Verilog-2005, one module per file; `zdma_defs.vh`; `*.f` file lists per core and for the top |
+| `rtl/` | Verilog-2005, one module per file; `zdma_defs.vh` and `zdma_sg_defs.vh`; `*.f` file lists per core and for the top |
 | `sva/` | bound SystemVerilog checkers and the plan's cover points, read by Verilator and by Yosys |
 | `formal/` | SymbiYosys and eqy benches, one folder per core and one for the top |
 | `tb/` | C++ Verilator tests with the AHB slave model and the reference models; `run-tests`; coverage, mutants and gate-level rules |
