@@ -3,7 +3,7 @@
 # per configuration of HDATA_W, BURST_MAX, GATE_DIV and COMPLETED_W.
 TB_SG_DIR := $(BUILD)/tb/sg
 TB_SG_RTL := $(sort $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/zdma_chan.f rtl/zdma_arb.f \
-  $(wildcard rtl/zdma_sg.f))) rtl/zdma_ahb_mux.v
+  rtl/zdma_sg.f)) rtl/zdma_ahb_mux.v
 # Checkers that carry their own bind statement, then the two the wrapper instantiates.
 TB_SG_SVA := sva/zdma_sg_chk.sv sva/zdma_req_hs_chk.sv sva/zdma_arb_chk.sv sva/zdma_pair_chk.sv \
   sva/zdma_chan_chk.sv

@@ -2,12 +2,10 @@
 # channels on one zdma_arb (NREQ 4) and one zdma_ahb_mux, in a test wrapper, with the bound
 # checkers, one Verilator build per configuration of HDATA_W, GATE_DIV and COMPLETED_W.
 TB_SG_SYS_DIR := $(BUILD)/tb/sg_sys
-TB_SG_SYS_RTL := $(sort $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/zdma_chan.f rtl/zdma_arb.f \
-  rtl/zdma_sg.f)) rtl/zdma_ahb_mux.v
-# Bound checkers: the requester's, the arbiter's and the fetcher's bind themselves; the pair and
-# channel checkers are instantiated by the wrapper.
-TB_SG_SYS_SVA := sva/zdma_req_hs_chk.sv sva/zdma_arb_chk.sv sva/zdma_pair_chk.sv \
-  sva/zdma_chan_chk.sv sva/zdma_sg_chk.sv
+# The unit tests' sources and checkers (tb/sg/rules.mk, read first): the same RTL, and the same
+# checkers, the pair and channel checkers instantiated by this wrapper too.
+TB_SG_SYS_RTL := $(TB_SG_RTL)
+TB_SG_SYS_SVA := $(TB_SG_SVA)
 TB_SG_SYS_DEPS := rtl/zdma_sg.f rtl/zdma_chan.f rtl/zdma_arb.f rtl/zdma_defs.vh \
   rtl/zdma_sg_defs.vh $(TB_SG_SYS_RTL) $(TB_SG_SYS_SVA) tb/sg/zdma_sg_sys.v tb/sg/tb_sg_sys.cpp \
   tb/sg/sys_model.h tb/top/ahb_slave.h tb/top/ref_model.h tb/sg/sys.mk
