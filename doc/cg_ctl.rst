@@ -19,7 +19,9 @@ active-low reset ``rst_n``; the gated clock ``gclk`` leaves through the clock-ga
    clk ----->| zdma_cg_ctl                                        |   |
              |  idle counter -> mode FSM (RUN, DIV, OFF)          |   |
              |  DIV phase counter, wake hold                      |   |
-             |  gate_en_reg --------------------------------+     |   |
+             |  gate_en_reg ---+                                  |   |
+             |                 OR --> gate_en --------------+     |   |
+             |  !rst_n --------+                            |     |   |
              +----------------------------------------------|-----+   |
                                                             v         v
                                                +-------------------------+
@@ -53,7 +55,8 @@ force_on     in  1     software force-on: RUN, no step down
 idle_off     in  1     step down to OFF (1) or to DIV (0)
 test_en      in  1     scan: the gated clock runs every cycle, whatever the mode
 gclk         out 1     gated clock of the domain
-gate_en      out 1     the registered enable the gate latches (high: a pulse this cycle)
+gate_en      out 1     the enable the gate latches (high: a pulse this cycle): the enable
+                           register, or ``rst_n`` low
 mode         out 2     RUN 0, DIV 1, OFF 2
 running      out 1     mode is RUN
 cg_en        out 1     mode is DIV: drives ``zdma_arb``'s ``cg_en``
@@ -68,9 +71,10 @@ is a latch that is transparent while ``clk`` is low, holding ``enable || test_en
 AND of ``clk`` with the latch, the integrated clock gate of every standard-cell library. For
 synthesis the wrapper instantiates the sky130hd scan clock-gate cell
 (``sky130_fd_sc_hd__sdlclkp``); the choice is made inside the wrapper only, by the macro
-``ZDMA_SKY130_ICG`` that the flow settings define. ``gate_en`` is a register on ``clk``: it changes
-just after a rising edge, while the latch is closed, so ``gclk`` never glitches and each pulse is
-a full high phase of ``clk``.
+``ZDMA_SKY130_ICG`` that the flow settings define. ``gate_en`` is the enable register on ``clk``
+ORed with the reset (``gate_en_reg || !rst_n``). Both terms change just after a rising edge, while
+the latch is closed (``rst_n`` is synchronous: a register on ``clk`` launches it), so ``gclk``
+never glitches and each pulse is a full high phase of ``clk``.
 
 Modes and pulses
 ----------------
@@ -91,9 +95,12 @@ OFF    0                              to RUN on a wake, force_on or activity, in
                                       cycle
 ====== ============================== ===================================================
 
-Reset puts the controller in RUN with ``gate_en`` high, nothing pending, the phase and the idle
-count at 0: the domain's clock runs through reset, so the domain's own synchronous reset takes
-effect, and the domain has IDLE_CYC cycles before the first step down. The idle count counts
+``gate_en`` is high in every cycle with ``rst_n`` low, whatever the mode: such a cycle is a pulse,
+so the rising edge that samples the reset appears on ``gclk`` and the domain's own synchronous
+reset takes effect for a reset of any length, a one-cycle reset in DIV or OFF among them. The
+enable register alone would not do: reset sets it at that very edge, one cycle late for it. Reset
+then puts the controller in RUN with ``gate_en`` high, nothing pending, the phase and the idle
+count at 0, so the domain has IDLE_CYC cycles before the first step down. The idle count counts
 quiet cycles in RUN in a row (no activity, no ``force_on``, no wake, no pending wake); after the
 IDLE_CYC-th the next cycle is in DIV or OFF, as ``idle_off`` says in that cycle. ``activity`` and
 ``force_on`` are levels: in DIV they are read in the last cycle of a period, in OFF in every
@@ -141,8 +148,10 @@ Timing
 
 The flow settings define ``ZDMA_SKY130_ICG``; ``gclk`` is a generated clock at the gate cell's
 output, with the period and edges of ``clk``. Every data port has the project's input or output
-delay; ``gclk``, like ``clk``, has none: an output delay on a clock would time the clock as data
-against itself, a hold check that fails by construction. The domain behind ``gclk`` is timed at
+delay, ``rst_n`` too: its path through the OR to the gate cell's enable is timed as the cell's
+setup and hold against ``clk``, like the enable register's. ``gclk``, like ``clk``, has none: an
+output delay on a clock would time the clock as data against itself, a hold check that fails by
+construction. The domain behind ``gclk`` is timed at
 its own registers on the generated clock. ``make elab`` elaborates the core with the gate's
 simulation model, where it must find exactly one latch (the gate's), and the model on its own.
 
@@ -152,10 +161,14 @@ Verification
 - Formal bench (``make formal-cg-ctl``): ``gate_en`` changes only at a pulse boundary and the
   gate model holds it through the high phase (no glitch, no short pulse); the wake latency bound;
   no lost request (a pending request sees a pulse before it is cleared); legal mode transitions;
-  ``test_en`` wins; covers of every state and branch and of gate off, wake, DIV pulses.
+  ``test_en`` wins; ``gate_en`` high in every reset cycle and every rising edge that samples
+  ``rst_n`` low passed to ``gclk``; covers of every state and branch and of gate off, wake, DIV
+  pulses.
 - C++ tests (``tb/cg_ctl/``) with the behavioural gate: every mode and transition, a wake in each
   phase of the DIV period, a wake during the idle countdown, ``test_en``, reset in operation,
-  random initial state; the pulses of ``gclk`` counted and checked against a reference model.
+  random initial state; the pulses of ``gclk`` counted and checked against a reference model; a
+  register of the domain, clocked by ``gclk`` on the shared synchronous reset, back at its reset
+  value after a one-cycle reset in OFF and in a DIV cycle without a pulse.
 - System test: the controller joined to ``zdma_top`` in a test wrapper in ``tb/``: its ``cg_en``
   drives the arbiter, the channels' requests are its wake requests, and the copies, aborts and
   latency bounds of the first release hold with the gating switched by the controller.
