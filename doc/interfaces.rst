@@ -115,14 +115,17 @@ ZDMA_ST_BUS_ERROR   3'd6  error  HRESP ERROR on a beat
 
 Fixed state encodings (for the frozen pins and the models; also as ZDMA_HS_* and ZDMA_ARB_* in the header):
 
-============ ========================================================
+============ ==========================================================================
 unit         encoding
-============ ========================================================
+============ ==========================================================================
 zdma_req_hs  IDLE 0, REQ 1, WAIT 2, OWN 3 (the documents' R_IDLE, R_REQ, R_WAIT, R_ACT)
 zdma_arb     IDLE 0, SAMPLE 1, GRANT 2 (the documents' A_IDLE, A_SAMPLE, A_GRANT)
-chan_ctl     IDLE is 0, CHECK is 5; other values are set in the RTL and listed in its file header
-ahb_master   IDLE is 0; other values are set in the RTL and listed in its file header
-============ ========================================================
+chan_ctl     IDLE 0, RD_REQ 1 (read tenure asked for), RD_BURST 2 (read tenure owns the
+             bus), WR_REQ 3 and WR_BURST 4 (the same for the write tenure), CHECK 5
+ahb_master   IDLE 0, ADDR 1 (an address phase on the bus), LAST 2 (only the last data
+             phase left), ERR 3 (second cycle of an ERROR response), HANDBACK 4 (a
+             grant handed back with no beat)
+============ ==========================================================================
 
 Ports of zdma_top
 -----------------
@@ -217,7 +220,8 @@ port        dir width meaning
 =========== === ===== ==================================================================
 clk, rst_n  in  1
 need        in  1     the channel needs the bus for one burst
-abort       in  1     the channel's abort (the pin, or an abort the channel remembers)
+abort       in  1     the channel's abort (the pin while busy, or an abort the channel
+                      remembers)
 burst_end   in  1     the owner's burst ends in this cycle
 gnt         in  1     grant pulse
 taken       in  1     sampled by the arbiter

@@ -351,13 +351,14 @@ Errors and abort
   ABORTED. After it, every descriptor before ``desc_addr`` was copied in full, but the write-back of
   the one just before may have been dropped with the queue, so ``completed`` counts STATUS words
   written, not copies done; ``desc_addr``'s own copy may be cut. ``chan_abort`` is a register,
-  high in every STOP cycle: a channel still busy in the first STOP cycle ends with ABORTED (or
-  BUS_ERROR, if a beat on the bus takes ERROR); a channel that ended in the abort cycle keeps its
-  own ending. In every case the descriptor in the channel is not written back. The fetcher's
-  requester takes ``abort`` (the pin, and every STOP cycle) as the channel's does: a request is
-  cancelled, a grant after the sample is handed back, a burst is cut after the beat on the bus. No
-  job is queued and no descriptor handed over after the abort. The walk ends with done ABORTED the
-  cycle after the first STOP cycle with ``chan_busy`` low and the requester IDLE.
+  high in every STOP cycle and low in every other: a channel still busy in the first STOP cycle
+  ends with ABORTED (or BUS_ERROR, if a beat on the bus takes ERROR); a channel that ended in the
+  abort cycle keeps its own ending. In every case the descriptor in the channel is not written
+  back. The fetcher's requester takes ``abort`` (the pin while busy, and every STOP cycle) as the
+  channel's does: a request is cancelled, a grant after the sample is handed back, a burst is cut
+  after the beat on the bus. No job is queued and no descriptor handed over after the abort. The
+  walk ends with done ABORTED the cycle after the first STOP cycle with ``chan_busy`` low and the
+  requester IDLE.
 - **Abort-to-idle of the walk**: ``busy`` falls at most L_AI + 2 cycles after the abort, where L_AI
   is the abort-to-idle bound of :doc:`latency` for the system (NREQ requesters including the
   fetcher, T as above): the channel sees ``chan_abort`` one cycle late and the ending is posted one
