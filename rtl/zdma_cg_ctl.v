@@ -1,6 +1,7 @@
 // zdma_cg_ctl: clock-gating controller with wake-on-request for one downstream domain.
 // A mode machine (RUN, DIV, OFF) and a DIV phase counter decide gate_en_reg one cycle ahead;
-// the gated clock leaves through zdma_clock_gate. All outputs but gclk are registers or decodes.
+// the gated clock leaves through zdma_clock_gate. gate_en is that register ORed with the reset;
+// every other output but gclk is a register or a decode.
 // Mode encoding (on the mode pins): RUN 0, DIV 1, OFF 2.
 module zdma_cg_ctl #(
     parameter NACT     = 1,
@@ -143,7 +144,13 @@ module zdma_cg_ctl #(
     endcase
   end
 
-  // Reset puts the domain in RUN with its clock running, so that its own synchronous reset takes.
+  // Reset puts the domain in RUN with its clock running. The register alone is set only at the
+  // edge that samples the reset, so the gate also opens in every cycle with rst_n low: that edge
+  // reaches gclk and the domain's own synchronous reset takes, even for a single reset cycle in
+  // DIV or OFF. rst_n is launched by a register on clk, so the OR changes only while the latch
+  // is closed and adds no glitch.
+  assign gate_en = gate_en_reg || !rst_n;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       mode_reg         <= MODE_RUN;
@@ -158,12 +165,11 @@ module zdma_cg_ctl #(
 
   zdma_clock_gate u_gate (
       .clk        (clk),
-      .enable     (gate_en_reg),
+      .enable     (gate_en),
       .test_enable(test_en),
       .gclk       (gclk)
   );
 
-  assign gate_en      = gate_en_reg;
   assign mode         = mode_reg;
   assign running      = (mode_reg == MODE_RUN);
   assign cg_en        = (mode_reg == MODE_DIV);
