@@ -78,16 +78,17 @@ STATUS      0x018  RO  bits 1..0 state; bit 4 overflow (a delta saturated); bits
 TRIG_POS    0x01C  RO  index of the trigger entry in the readout, and the trigger's cycle stamp
                        in bits 31..16 (cycles from arming, saturating)
 WINDOW      0x020  RW  readout page: the window at 0x800 shows entries WINDOW * 256 + i (DEPTH
-                       over 256); a value of DEPTH/256 or more is answered with PSLVERR
+                       over 256); a value above (DEPTH-1)/256 is answered with PSLVERR
 ENTRY_LO    0x800  RO  entry i at 0x800 + 8i: the sample
 ENTRY_HI    0x804  RO  entry i at 0x804 + 8i: bits DELTA_W-1..0 ``delta``, bit 31 ``mark``
 =========== ====== === =========================================================================
 
 The readout window holds DEPTH entries in capture order, oldest first: index 0 is the oldest
 entry kept. It reads through the RAM's read port with one wait state (PREADY low in the first
-ACCESS cycle). Writes to a read-only register, an address outside the map, or a PRE/POST pair that
-does not fit are answered with PSLVERR and change nothing. Configuration written while not IDLE or
-DONE is answered with PSLVERR, except CTRL's ``disarm``.
+ACCESS cycle). The whole window, 0x800 to 0xFFF, reads this way at every DEPTH. Writes to a
+read-only register, an address outside the map, or a PRE/POST pair that does not fit are answered
+with PSLVERR and change nothing. Configuration written while not IDLE or DONE is answered with
+PSLVERR, except CTRL's ``disarm``.
 
 Register details
 ----------------
@@ -98,18 +99,21 @@ Register details
   an address outside the map return 0 with no PSLVERR; writes there are answered with PSLVERR.
 - CTRL: ``arm`` is taken in IDLE and DONE; a CTRL write without ``disarm`` in ARMED or TRIGGERED
   is answered with PSLVERR. A write with ``disarm`` is always taken (to IDLE, the enable bits
-  left as they are while a capture runs); with ``arm`` and ``disarm`` together, ``disarm`` wins.
+  left as they are while a capture runs); it acts after its ACCESS cycle, whose capture step
+  (entry, trigger, TRIG_POS) still happens; with ``arm`` and ``disarm`` together, ``disarm`` wins.
   A CTRL write taken in IDLE or DONE also writes the enable bits.
 - Arming clears the entries kept, the pointers, the trigger index, the stamp, the delta and the
-  overflow. Disarming keeps the entries and STATUS, so a capture that never triggered can still be
-  read out. Entries at an index at or above the count read as 0; readout works in every state.
+  overflow. Disarming keeps the entries, STATUS and TRIG_POS, which stops counting, so a capture
+  that never triggered can still be read out. Entries at an index at or above the count read as
+  0; readout works in every state.
 - TRIG_POS's stamp counts cycles from the first armed cycle (0) to the trigger cycle, saturating
   at 0xFFFF; it equals the sum of the deltas up to the trigger entry. While ARMED it shows the
   running count and index 0.
 - APB timing: register read data and the address and PRE/POST checks are decided in SETUP, the
   busy check in ACCESS. A readout read starts the RAM read in SETUP; ``s_pready`` is a register,
   low in the first ACCESS cycle of an ENTRY read and high otherwise; PRDATA is stable over both
-  ACCESS cycles. ``s_pslverr`` is high only in ACCESS.
+  ACCESS cycles. An ENTRY read returns the entry as it stood in its SETUP cycle, before a capture
+  write in that cycle. ``s_pslverr`` is high only in ACCESS.
 - The probe is used in the cycle it arrives, with no input register.
 
 States
