@@ -1,6 +1,7 @@
 // Reference model of zdma_cg_ctl, written from its specification page: the mode machine (RUN,
 // DIV, OFF), the DIV phase, the idle count, the wake hold and gate_en, one step per clock cycle.
-// The clock gate passes a pulse in a cycle whose gate_en or test_en the latch held.
+// gate_en is the enable register or rst_n low; the clock gate passes a pulse in a cycle whose
+// gate_en or test_en the latch held.
 #pragma once
 
 #include <cstdint>
@@ -38,7 +39,7 @@ class CgModel {
   // Reset: RUN with the clock running, nothing pending, phase and idle count 0.
   void reset() {
     mode = kModeRun;
-    gate_en = true;
+    enable_reg = true;
     phase = 0;
     idle = 0;
     pending = 0;
@@ -46,8 +47,11 @@ class CgModel {
 
   bool running() const { return mode == kModeRun; }
   bool cg_en() const { return mode == kModeDiv; }
+  // gate_en of this cycle: the enable register, or a reset cycle in any mode and any state, so
+  // the edge that samples rst_n low reaches the domain (the register alone is set one edge late).
+  bool gate_en(const CgInputs& in) const { return enable_reg || !in.rst_n; }
   // The latch passes gate_en or test_en: a pulse on gclk at the end of this cycle.
-  bool pulse(bool test_en) const { return gate_en || test_en; }
+  bool pulse(const CgInputs& in) const { return gate_en(in) || in.test_en; }
   // Cycles from a wake in this cycle to the first RUN cycle, by the page's latency table.
   unsigned wake_latency() const {
     if (mode == kModeRun) return 0;
@@ -84,7 +88,7 @@ class CgModel {
     const unsigned next = next_mode(in);
     // Set the cycle after a wake; cleared the cycle after a gate_en pulse that saw it (a pulse
     // forced by test_en clears nothing).
-    pending = in.wake | (gate_en ? 0u : pending);
+    pending = in.wake | (gate_en(in) ? 0u : pending);
     if (mode == kModeRun && !request && next == kModeRun)
       idle = idle + 1;
     else
@@ -94,11 +98,12 @@ class CgModel {
     else
       phase = 0;
     mode = next;
-    gate_en = mode == kModeRun || (mode == kModeDiv && phase == 0);
+    enable_reg = mode == kModeRun || (mode == kModeDiv && phase == 0);
   }
 
   unsigned mode = kModeRun;
-  bool gate_en = true;
+  // The enable register: gate_en outside reset, by the mode table.
+  bool enable_reg = true;
   unsigned phase = 0;
   unsigned idle = 0;
   uint32_t pending = 0;

@@ -3,20 +3,22 @@
 # cg_en in a test wrapper, with every bound checker of sva/ that binds there.
 TB_CG_DIR := $(BUILD)/tb/cg_ctl
 TB_CG_DEPS := rtl/zdma_cg_ctl.f rtl/zdma_cg_ctl.v rtl/zdma_clock_gate.v sva/zdma_cg_ctl_chk.sv \
-  tb/cg_ctl/tb_cg_ctl.cpp tb/cg_ctl/cg_model.h tb/cg_ctl/rules.mk
+  tb/cg_ctl/zdma_cg_ctl_domain.v tb/cg_ctl/tb_cg_ctl.cpp tb/cg_ctl/cg_model.h tb/cg_ctl/rules.mk
 
-# $(1) build name, $(2) DIV, $(3) IDLE_CYC, $(4) NACT, $(5) NWAKE. Public registers: the test
-# compares the phase and idle counters and injects the unused mode code.
+# $(1) build name, $(2) DIV, $(3) IDLE_CYC, $(4) NACT, $(5) NWAKE. The top is the test wrapper
+# with a register of the gated domain. Public registers: the test compares the phase and idle
+# counters and injects the unused mode code.
 define TB_CG_CONFIG
-$(TB_CG_DIR)/$(1)/Vzdma_cg_ctl: $(TB_CG_DEPS)
+$(TB_CG_DIR)/$(1)/Vzdma_cg_ctl_domain: $(TB_CG_DEPS)
 	@mkdir -p $(TB_CG_DIR)
-	$(VERILATOR) $(VL_TB_FLAGS) --public-flat-rw --top-module zdma_cg_ctl -GDIV=$(2) \
+	$(VERILATOR) $(VL_TB_FLAGS) --public-flat-rw --top-module zdma_cg_ctl_domain -GDIV=$(2) \
 	  -GIDLE_CYC=$(3) -GNACT=$(4) -GNWAKE=$(5) \
 	  -CFLAGS "-DTB_DIV=$(2) -DTB_IDLE_CYC=$(3) -DTB_NACT=$(4) -DTB_NWAKE=$(5)" \
-	  --Mdir $(TB_CG_DIR)/$(1) -o Vzdma_cg_ctl -f rtl/zdma_cg_ctl.f sva/zdma_cg_ctl_chk.sv \
-	  tb/cg_ctl/tb_cg_ctl.cpp >$(TB_CG_DIR)/$(1).log 2>&1 || (tail -n 40 $(TB_CG_DIR)/$(1).log; exit 1)
-TEST_BINS += $(TB_CG_DIR)/$(1)/Vzdma_cg_ctl
-TB_CG_BINS += $(TB_CG_DIR)/$(1)/Vzdma_cg_ctl
+	  --Mdir $(TB_CG_DIR)/$(1) -o Vzdma_cg_ctl_domain -f rtl/zdma_cg_ctl.f sva/zdma_cg_ctl_chk.sv \
+	  tb/cg_ctl/zdma_cg_ctl_domain.v tb/cg_ctl/tb_cg_ctl.cpp >$(TB_CG_DIR)/$(1).log 2>&1 || \
+	  (tail -n 40 $(TB_CG_DIR)/$(1).log; exit 1)
+TEST_BINS += $(TB_CG_DIR)/$(1)/Vzdma_cg_ctl_domain
+TB_CG_BINS += $(TB_CG_DIR)/$(1)/Vzdma_cg_ctl_domain
 endef
 
 TB_CG_BINS :=

@@ -1,6 +1,7 @@
-// Unit tests of zdma_cg_ctl with the clock gate's behavioural model, the bound checker built in:
-// the reference model (cg_model.h) is compared every cycle, gclk is sampled in both phases of
-// clk and its pulses counted against the model, and a cycle watchdog ends every wait.
+// Unit tests of zdma_cg_ctl with the clock gate's behavioural model, the bound checker built in,
+// in a wrapper with one register of the gated domain: the reference model (cg_model.h) is
+// compared every cycle, gclk is sampled in both phases of clk and its pulses counted against the
+// model, the domain register follows the predicted pulses, and a cycle watchdog ends every wait.
 #include <verilated.h>
 
 #include <cstdio>
@@ -10,8 +11,8 @@
 #include <string>
 #include <vector>
 
-#include "Vzdma_cg_ctl.h"
-#include "Vzdma_cg_ctl___024root.h"
+#include "Vzdma_cg_ctl_domain.h"
+#include "Vzdma_cg_ctl_domain___024root.h"
 #include "cg_model.h"
 
 #ifndef TB_DIV
@@ -36,6 +37,8 @@ constexpr unsigned kNact = TB_NACT;
 constexpr unsigned kNwake = TB_NWAKE;
 constexpr uint32_t kActMask = (1u << kNact) - 1;
 constexpr uint32_t kWakeMask = (1u << kNwake) - 1;
+// Width of the wrapper's domain register (its DOM_W).
+constexpr uint32_t kDomainMask = 0xffff;
 
 struct TestFailed : std::runtime_error {
   explicit TestFailed(const std::string& what) : std::runtime_error(what) {}
@@ -44,7 +47,10 @@ struct TestFailed : std::runtime_error {
 class CgBench {
  public:
   CgBench(VerilatedContext* context, uint64_t seed)
-      : context_(context), rng_(seed), dut_(new Vzdma_cg_ctl(context, "cg")), model_(kDiv, kIdle) {
+      : context_(context),
+        rng_(seed),
+        dut_(new Vzdma_cg_ctl_domain(context, "cg")),
+        model_(kDiv, kIdle) {
     dut_->clk = 0;
     dut_->rst_n = 0;
     dut_->eval();
@@ -61,6 +67,12 @@ class CgBench {
   bool chance(double prob) { return std::uniform_real_distribution<double>(0, 1)(rng_) < prob; }
   unsigned dut_mode() const { return dut_->mode; }
   uint64_t pulses() const { return pulses_; }
+  // The domain register: the design's, and the value the model's pulses give it (known from
+  // the first edge that samples rst_n low).
+  unsigned dut_domain() const { return dut_->domain_count; }
+  bool domain_known() const { return domain_known_; }
+  unsigned domain_expect() const { return domain_expect_; }
+  uint64_t gated_resets() const { return gated_resets_; }
 
   [[noreturn]] void fail(const std::string& what) {
     char text[64];
@@ -72,27 +84,28 @@ class CgBench {
   }
 
   // One cycle: low phase with this cycle's inputs, the rising edge, the high phase with a change
-  // of test_en that the latch must hold off, the falling edge; then the model steps.
+  // of test_en that the latch must hold off, the falling edge; then the model steps. Every
+  // disagreement of the cycle is reported together.
   void step() {
-    dut_->rst_n = in.rst_n;
-    dut_->activity = in.activity & kActMask;
-    dut_->wake = in.wake & kWakeMask;
-    dut_->force_on = in.force_on;
-    dut_->idle_off = in.idle_off;
-    dut_->test_en = in.test_en;
-    dut_->clk = 0;
-    dut_->eval();
+    apply_inputs();
     if (dut_->gclk) fail("gclk high while clk is low");
-    if (model_valid_) compare();
+    std::string mismatch;
+    if (model_valid_) mismatch = compare();
+    // A reset cycle has gate_en high whatever the state, so it is known even before the first
+    // reset has made the model's state known.
+    const bool known = model_valid_ || !in.rst_n;
+    if (!model_valid_ && !in.rst_n && !dut_->gate_en)
+      mismatch += "; gate_en low in a reset cycle, the model has it high";
+    if (!in.rst_n && model_valid_ && !model_.enable_reg) gated_resets_++;
     // Before the first reset the state is random: the gate is checked against the design's own
-    // gate_en; afterwards against the model's.
-    const bool expect = model_valid_ ? model_.pulse(in.test_en) : (dut_->gate_en || in.test_en);
+    // gate_en; afterwards, and in every reset cycle, against the model's.
+    const bool expect = known ? model_.pulse(in) : (dut_->gate_en || in.test_en);
     dut_->clk = 1;
     dut_->eval();
     const bool high = dut_->gclk;
     if (high != expect)
-      fail(std::string("gclk ") + (high ? "pulsed" : "stayed low") + " in the high phase, the model " +
-           (expect ? "has a pulse" : "has none"));
+      mismatch += std::string("; gclk ") + (high ? "pulsed" : "stayed low") +
+                  " in the high phase, the model " + (expect ? "has a pulse" : "has none");
     dut_->test_en = !in.test_en;
     dut_->eval();
     if (dut_->gclk != high) fail("gclk moved in the high phase when test_en changed");
@@ -101,10 +114,21 @@ class CgBench {
     if (dut_->gclk != high) fail("gclk moved in the high phase when test_en changed back");
     if (high) pulses_++;
     if (high && model_valid_ && model_.mode == kModeDiv) div_pulses_++;
+    // The domain register samples rst_n on the edges the model lets through.
+    if (expect && !in.rst_n) {
+      domain_expect_ = 0;
+      domain_known_ = true;
+    } else if (expect && domain_known_) {
+      domain_expect_ = (domain_expect_ + 1) & kDomainMask;
+    }
+    if (domain_known_ && dut_->domain_count != domain_expect_)
+      mismatch += "; domain register " + std::to_string(dut_->domain_count) +
+                  " after the edge, model " + std::to_string(domain_expect_);
     dut_->clk = 0;
     dut_->eval();
     if (dut_->gclk) fail("gclk high after the falling edge");
     context_->timeInc(1);
+    if (!mismatch.empty()) fail(mismatch.substr(2));
     if (asserts_on_ && context_->errorCount() > 0)
       fail("an assertion of the bound checker failed (its message is above)");
     if (!in.rst_n) {
@@ -147,7 +171,10 @@ class CgBench {
     reset(2);
     check_reset_state();
   }
+  // Read in the first cycle after the release, rst_n high at the pins: gate_en is then the
+  // enable register that reset set, not the reset term.
   void check_reset_state() {
+    apply_inputs();
     require(dut_->mode == kModeRun && dut_->gate_en && dut_->wake_pending == 0 && dut_->running &&
                 !dut_->cg_en,
             "reset state: RUN, gate_en high, nothing pending");
@@ -176,14 +203,14 @@ class CgBench {
 
   unsigned dut_phase() const {
 #if TB_DIV > 1
-    return dut_->rootp->zdma_cg_ctl__DOT__g_phase__DOT__phase_reg;
+    return dut_->rootp->zdma_cg_ctl_domain__DOT__u_zdma_cg_ctl__DOT__g_phase__DOT__phase_reg;
 #else
     return 0;
 #endif
   }
   unsigned dut_idle() const {
 #if TB_IDLE_CYC > 1
-    return dut_->rootp->zdma_cg_ctl__DOT__g_idle__DOT__idle_cnt_reg;
+    return dut_->rootp->zdma_cg_ctl_domain__DOT__u_zdma_cg_ctl__DOT__g_idle__DOT__idle_cnt_reg;
 #else
     return 0;
 #endif
@@ -191,7 +218,7 @@ class CgBench {
   // Fault injection: the unused mode code, with the bound checker off around it, since the
   // checker asserts the code never occurs.
   void force_mode_code(unsigned code) {
-    dut_->rootp->zdma_cg_ctl__DOT__mode_reg = code;
+    dut_->rootp->zdma_cg_ctl_domain__DOT__u_zdma_cg_ctl__DOT__mode_reg = code;
     model_.mode = code;
   }
   void set_asserts(bool on) {
@@ -199,40 +226,62 @@ class CgBench {
     context_->assertOn(on);
   }
   void print_summary(const std::string& name) const {
-    std::printf("%s: %llu cycles, %llu gclk pulses (%llu in DIV), each against the model\n",
+    std::printf("%s: %llu cycles, %llu gclk pulses (%llu in DIV), each against the model; %llu "
+                "reset cycles with the enable register low\n",
                 name.c_str(), static_cast<unsigned long long>(cycle_),
                 static_cast<unsigned long long>(pulses_),
-                static_cast<unsigned long long>(div_pulses_));
+                static_cast<unsigned long long>(div_pulses_),
+                static_cast<unsigned long long>(gated_resets_));
   }
   uint64_t div_pulses() const { return div_pulses_; }
 
  private:
-  void compare() {
+  // This cycle's inputs at the pins, in the low phase of clk.
+  void apply_inputs() {
+    dut_->rst_n = in.rst_n;
+    dut_->activity = in.activity & kActMask;
+    dut_->wake = in.wake & kWakeMask;
+    dut_->force_on = in.force_on;
+    dut_->idle_off = in.idle_off;
+    dut_->test_en = in.test_en;
+    dut_->clk = 0;
+    dut_->eval();
+  }
+  // The design's outputs and counters against the model in this cycle; empty when they agree.
+  std::string compare() const {
+    const bool gate_en = model_.gate_en(in);
     const bool same_mode = dut_->mode == model_.mode;
-    const bool same = same_mode && dut_->gate_en == model_.gate_en &&
-                      dut_->running == model_.running() && dut_->cg_en == model_.cg_en() &&
-                      dut_->wake_pending == model_.pending;
+    const bool same = same_mode && dut_->gate_en == gate_en && dut_->running == model_.running() &&
+                      dut_->cg_en == model_.cg_en() && dut_->wake_pending == model_.pending;
+    std::string text;
     if (!same) {
-      char text[200];
-      std::snprintf(text, sizeof text,
-                    "design mode %s gate_en %d running %d cg_en %d pending 0x%x; model mode %s "
-                    "gate_en %d pending 0x%x",
+      char line[200];
+      std::snprintf(line, sizeof line,
+                    "; design mode %s gate_en %d running %d cg_en %d pending 0x%x; model mode %s "
+                    "gate_en %d pending 0x%x%s",
                     cg_mode_name(dut_->mode), dut_->gate_en, dut_->running, dut_->cg_en,
-                    dut_->wake_pending, cg_mode_name(model_.mode), model_.gate_en, model_.pending);
-      fail(text);
+                    dut_->wake_pending, cg_mode_name(model_.mode), gate_en, model_.pending,
+                    in.rst_n ? "" : " (reset cycle)");
+      text += line;
     }
     // The phase runs in DIV and the idle count in RUN; elsewhere the page fixes neither.
     if (model_.mode == kModeDiv && dut_phase() != model_.phase)
-      fail("DIV phase " + std::to_string(dut_phase()) + ", model " + std::to_string(model_.phase));
+      text += "; DIV phase " + std::to_string(dut_phase()) + ", model " +
+              std::to_string(model_.phase);
     if (model_.mode == kModeRun && dut_idle() != model_.idle)
-      fail("idle count " + std::to_string(dut_idle()) + ", model " + std::to_string(model_.idle));
+      text += "; idle count " + std::to_string(dut_idle()) + ", model " +
+              std::to_string(model_.idle);
+    return text;
   }
 
   VerilatedContext* context_;
   std::mt19937_64 rng_;
-  Vzdma_cg_ctl* dut_;
+  Vzdma_cg_ctl_domain* dut_;
   CgModel model_;
   bool model_valid_ = false;
+  bool domain_known_ = false;
+  unsigned domain_expect_ = 0;
+  uint64_t gated_resets_ = 0;
   bool asserts_on_ = true;
   uint64_t cycle_ = 0;
   uint64_t budget_ = 2000000;
@@ -489,6 +538,78 @@ void test_reset_op(CgBench& bench) {
   }
 }
 
+// Resets of one and two cycles in RUN, OFF and each DIV phase, the domain register checked at its
+// reset value: 0 after the edge that samples rst_n low, 1 one cycle after the release, in RUN. A
+// one-cycle reset in OFF or in a DIV cycle without a pulse reaches the domain only if gate_en is
+// high in the reset cycle itself; RUN, the DIV pulse and two-cycle resets are the contrast.
+void test_domain_reset(CgBench& bench) {
+  bench.begin();
+  struct ResetCase {
+    unsigned mode;
+    unsigned phase;
+    unsigned length;
+  };
+  std::vector<ResetCase> cases;
+  for (unsigned length = 1; length <= 2; length++) {
+    cases.push_back({kModeRun, 0, length});
+    cases.push_back({kModeOff, 0, length});
+    for (unsigned phase = 0; phase < kDiv; phase++) cases.push_back({kModeDiv, phase, length});
+  }
+  const unsigned kRounds = 3;
+  uint64_t gated = 0;
+  for (unsigned round = 0; round < kRounds; round++) {
+    for (const ResetCase& rc : cases) {
+      const std::string where = std::string(rc.length == 1 ? "one" : "two") + "-cycle reset in " +
+                                cg_mode_name(rc.mode) +
+                                (rc.mode == kModeDiv ? " phase " + std::to_string(rc.phase) : "");
+      if (rc.mode == kModeRun) {
+        bench.to_mode(kModeRun, false);
+        // Busy for a few cycles: RUN held, the domain register counting.
+        bench.in.activity = one_bit(bench, kNact);
+        bench.run(1 + bench.random(4));
+        bench.quiet();
+      } else if (rc.mode == kModeOff) {
+        bench.to_mode(kModeOff, true);
+        bench.run(bench.random(3));
+      } else {
+        bench.to_mode(kModeDiv, false);
+        bench.run(bench.random(2) * kDiv);
+        bench.to_phase(rc.phase);
+      }
+      bench.require(bench.model().mode == rc.mode &&
+                        (rc.mode != kModeDiv || bench.model().phase == rc.phase),
+                    where + ": arranged");
+      bench.require(bench.domain_known() && bench.domain_expect() != 0,
+                    where + ": the domain register has counted away from its reset value");
+      // The enable register is low in OFF and in DIV after phase 0: the cases the reset term
+      // of gate_en is for.
+      if (!bench.model().enable_reg) gated++;
+      // The reset cycle carries a wake and activity, which reset overrides.
+      bench.in.wake = static_cast<uint32_t>(bench.random(kWakeMask + 1));
+      bench.in.activity = static_cast<uint32_t>(bench.random(kActMask + 1));
+      bench.in.rst_n = false;
+      for (unsigned count = 0; count < rc.length; count++) {
+        bench.step();
+        bench.require(bench.domain_expect() == 0 && bench.dut_domain() == 0,
+                      where + ": domain register " + std::to_string(bench.dut_domain()) +
+                          " after the edge that samples rst_n low, reset value 0");
+      }
+      // The release cycle is in RUN, a pulse: the domain counts its first cycle out of reset.
+      bench.in.rst_n = true;
+      bench.quiet();
+      bench.check_reset_state();
+      bench.step();
+      bench.require(bench.domain_expect() == 1 && bench.dut_domain() == 1,
+                    where + ": domain register " + std::to_string(bench.dut_domain()) +
+                        " one cycle after the release, 1 expected");
+    }
+  }
+  // Every OFF case and every DIV case after phase 0, both lengths, in every round.
+  const uint64_t want = uint64_t{kRounds} * 2 * (1 + (kDiv - 1));
+  bench.require(gated == want, "resets with the enable register low: " + std::to_string(gated) +
+                                   " of " + std::to_string(want));
+}
+
 // The unused mode code goes to RUN with the clock running.
 void test_fault_code(CgBench& bench) {
   bench.begin();
@@ -497,7 +618,7 @@ void test_fault_code(CgBench& bench) {
     bench.set_asserts(false);
     bench.force_mode_code(3);
     bench.step();
-    bench.require(bench.dut_mode() == kModeRun && bench.model().gate_en, "code 3 goes to RUN");
+    bench.require(bench.dut_mode() == kModeRun && bench.model().enable_reg, "code 3 goes to RUN");
     bench.step();
     bench.step();
     bench.set_asserts(true);
@@ -539,6 +660,10 @@ void test_random(CgBench& bench, uint64_t cycles) {
                 "every transition met in the random run");
   for (unsigned phase = 0; phase < kDiv; phase++)
     bench.require(phase_wakes[phase] > 0, "a wake in DIV phase " + std::to_string(phase));
+  // The domain register is checked after every edge; at least one reset must have needed the
+  // reset term of gate_en.
+  bench.require(bench.gated_resets() > 0,
+                "a reset in a cycle with the enable register low (OFF or a DIV gap) met");
 }
 
 }  // namespace
@@ -581,6 +706,8 @@ int main(int argc, char** argv) {
       test_reset_op(bench);
     else if (test == "fault_code")
       test_fault_code(bench);
+    else if (test == "domain_reset")
+      test_domain_reset(bench);
     else if (test == "random")
       test_random(bench, cycles);
     else

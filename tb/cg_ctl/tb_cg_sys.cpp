@@ -185,8 +185,11 @@ class SysEnv {
     cin.force_on = force_on;
     cin.idle_off = idle_off;
     cin.test_en = test_en;
-    if (cg_valid_) compare_controller();
-    const bool expect = cg_valid_ ? cg_.pulse(test_en) : (gate_en || test_en);
+    if (cg_valid_) compare_controller(cin);
+    // A reset cycle has gate_en high whatever the state, so its pulse is known even before the
+    // first reset has made the model's state known.
+    if (!cg_valid_ && !rst_n && !gate_en) fail("controller gate_en low in a reset cycle");
+    const bool expect = (cg_valid_ || !rst_n) ? cg_.pulse(cin) : (gate_en || test_en);
     slave_.observe(cycle_, cur.bus, !rst_n);
     if (!slave_.violations().empty()) fail(slave_.violations().front());
     dut_->clk = 1;
@@ -272,8 +275,8 @@ class SysEnv {
   uint64_t div_cycles() const { return div_cycles_; }
 
  private:
-  void compare_controller() {
-    if (dut_->cg_mode != cg_.mode || dut_->gate_en != cg_.gate_en ||
+  void compare_controller(const CgInputs& cin) {
+    if (dut_->cg_mode != cg_.mode || dut_->gate_en != cg_.gate_en(cin) ||
         dut_->cg_en != cg_.cg_en() || dut_->cg_running != cg_.running() ||
         dut_->wake_pending != cg_.pending) {
       char text[160];
@@ -281,7 +284,7 @@ class SysEnv {
                     "controller mode %s gate_en %d pending 0x%x; model mode %s gate_en %d "
                     "pending 0x%x",
                     cg_mode_name(dut_->cg_mode), dut_->gate_en, dut_->wake_pending,
-                    cg_mode_name(cg_.mode), cg_.gate_en, cg_.pending);
+                    cg_mode_name(cg_.mode), cg_.gate_en(cin), cg_.pending);
       fail(text);
     }
   }
