@@ -58,8 +58,10 @@ module zdma_cg_ctl_chk #(
   reg              test_en_prev_reg;
   reg              period_end_prev_reg;
   reg              step_down_prev_reg;
-  // Not reset: it records the reset itself.
+  // Not reset: they record the reset itself. reset_began_off_reg: the last cycle was the first
+  // cycle of a reset in operation, in OFF.
   reg              rst_prev_reg;
+  reg              reset_began_off_reg;
   // Checker only, an initial value: tells the power-up reset from a reset in operation for one
   // cover. No design register relies on an initial value.
   reg              past_valid_reg;
@@ -70,8 +72,9 @@ module zdma_cg_ctl_chk #(
   wire [NWAKE-1:0] cleared = pending_prev_reg & ~wake_pending;
 
   always @(posedge clk) begin
-    rst_prev_reg   <= !rst_n;
-    past_valid_reg <= 1'b1;
+    rst_prev_reg        <= !rst_n;
+    reset_began_off_reg <= past_valid_reg && !rst_prev_reg && !rst_n && in_off;
+    past_valid_reg      <= 1'b1;
     if (!rst_n) begin
       phase_reg            <= 3'd0;
       idle_reg             <= 16'd0;
@@ -125,6 +128,10 @@ module zdma_cg_ctl_chk #(
   a_reset_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       !rst_prev_reg || (in_run && gate_en && !pending_any));
+  // Every reset cycle is a pulse, whatever the mode, so the edge that samples the reset reaches
+  // the domain. Not disabled by the reset: the reset cycle is the one it is about.
+  a_gate_en_in_reset :
+  assert property (@(posedge clk) rst_n || gate_en);
 
   // gate_en by mode: every cycle in RUN, phase 0 of each period in DIV, never in OFF.
   a_gate_en_run :
@@ -243,6 +250,10 @@ module zdma_cg_ctl_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) test_en && !gate_en);
   c_reset_in_op :
   cover property (@(posedge clk) past_valid_reg && !rst_n && !in_run);
+  // A reset of one cycle in OFF, where only the reset term opens the gate: covered in the cycle
+  // after it, with rst_n high again.
+  c_reset_one_cycle_off :
+  cover property (@(posedge clk) reset_began_off_reg && rst_n);
 
   genvar phase;
   generate
@@ -254,9 +265,14 @@ module zdma_cg_ctl_chk #(
     if (DIV > 1) begin : g_div_covers
       // A level seen in DIV before the last cycle of the period, which DIV does not hold.
       reg level_seen_reg;
+      // Not reset: the last cycle was the first cycle of a reset in operation, in a DIV cycle
+      // without a pulse (phase other than 0).
+      reg reset_began_div_gap_reg;
       always @(posedge clk) begin
         if (!rst_n || !in_div || period_end) level_seen_reg <= 1'b0;
         else if (busy || force_on) level_seen_reg <= 1'b1;
+        reset_began_div_gap_reg <= past_valid_reg && !rst_prev_reg && !rst_n && in_div
+            && phase_reg != 3'd0;
       end
       c_div_gate_off :
       cover property (@(posedge clk) disable iff (!rst_n) in_div && !gate_en);
@@ -270,6 +286,9 @@ module zdma_cg_ctl_chk #(
       c_div_exit_pending :
       cover property (@(posedge clk) disable iff (!rst_n)
           period_end && pending_any && !wake_any && !busy && !force_on);
+      // A reset of one cycle between two DIV pulses, where only the reset term opens the gate.
+      c_reset_one_cycle_div_gap :
+      cover property (@(posedge clk) reset_began_div_gap_reg && rst_n);
     end
     // The count's branches exist only when it has more than one value.
     if (IDLE_CYC > 1) begin : g_idle_covers
@@ -301,15 +320,20 @@ module zdma_cg_ctl_chk #(
   reg open_rise_reg;
   reg test_rise_reg;
   reg enable_rise_reg;
+  reg enable_reg_rise_reg;
+  // The last rising edge was not the first, so a reset it sampled was a reset in operation.
+  reg later_rise_reg;
   // Checker only, an initial value: the latch holds nothing known before the first low phase.
   reg seen_rise_reg;
   initial seen_rise_reg = 1'b0;
 
   always @(posedge clk) begin
-    open_rise_reg   <= gate_en || test_en;
-    test_rise_reg   <= test_en;
-    enable_rise_reg <= gate_en;
-    seen_rise_reg   <= 1'b1;
+    open_rise_reg       <= gate_en || test_en;
+    test_rise_reg       <= test_en;
+    enable_rise_reg     <= gate_en;
+    enable_reg_rise_reg <= gate_en_reg;
+    later_rise_reg      <= seen_rise_reg;
+    seen_rise_reg       <= 1'b1;
   end
 
   // Sampled at the end of each phase of clk.
@@ -319,6 +343,10 @@ module zdma_cg_ctl_chk #(
   assert property (@(negedge clk) !seen_rise_reg || gclk == open_rise_reg);
   a_test_en_wins :
   assert property (@(negedge clk) !seen_rise_reg || !test_rise_reg || gclk);
+  // A rising edge that samples rst_n low appears on gclk, so the domain's synchronous reset
+  // takes, a single reset cycle in DIV or OFF included.
+  a_reset_edge_on_gclk :
+  assert property (@(negedge clk) !seen_rise_reg || !rst_prev_reg || gclk);
 
   c_gclk_pulse :
   cover property (@(negedge clk) seen_rise_reg && gclk && enable_rise_reg && !test_rise_reg);
@@ -326,6 +354,12 @@ module zdma_cg_ctl_chk #(
   cover property (@(negedge clk) seen_rise_reg && gclk && test_rise_reg && !enable_rise_reg);
   c_gclk_gated :
   cover property (@(negedge clk) seen_rise_reg && !gclk);
+  // A reset in operation whose edge reaches gclk though neither the enable register nor test_en
+  // would have passed it.
+  c_gclk_reset_pulse :
+  cover property (@(negedge clk)
+      seen_rise_reg && later_rise_reg && gclk && rst_prev_reg && !enable_reg_rise_reg
+      && !test_rise_reg);
 
 `ifdef FORMAL
   // In every step of a multiclock proof, inside each phase too: a change of gate_en or test_en
@@ -333,6 +367,7 @@ module zdma_cg_ctl_chk #(
   always @* begin
     if (seen_rise_reg && clk) a_gclk_held_high : assert (gclk == open_rise_reg);
     if (!clk) a_gclk_low_while_clk_low : assert (!gclk);
+    if (seen_rise_reg && clk && rst_prev_reg) a_reset_edge_held_high : assert (gclk);
     if (seen_rise_reg && clk) c_enable_moves_in_high : cover (test_en != test_rise_reg);
   end
 `endif

@@ -9,9 +9,10 @@ FORMAL_CG_TASKS := prove_d1_i1_pdr prove_d1_i3_pdr prove_d1_i16_pdr prove_d2_i1_
   cover_d8_i16 prove_mc_d1_i1_pdr prove_mc_d2_i3_pdr prove_mc_d8_i3_pdr cover_mc_d2_i3 \
   prove_gate_pdr cover_gate
 FORMAL_CG_DIR := $(BUILD)/formal/cg_ctl
-FORMAL_CG_SOURCES := sva/zdma_cg_ctl_chk.sv,formal/cg_ctl/zdma_clock_gate_fv.sv
-# Outputs that are the registers or their decodes: Yosys reduces these to constant true.
-FORMAL_CG_FOLDED := a_pins_are_registers,a_running
+FORMAL_CG_SOURCES := sva/zdma_cg_ctl_chk.sv,formal/cg_ctl/zdma_cg_ctl_fv.sv,\
+  formal/cg_ctl/zdma_clock_gate_fv.sv
+# An output that is a decode of a register: Yosys reduces its assertion to constant true.
+FORMAL_CG_FOLDED := a_running
 
 .PHONY: formal-cg-ctl
 FORMAL_TARGETS += formal-cg-ctl

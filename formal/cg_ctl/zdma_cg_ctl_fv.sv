@@ -1,5 +1,6 @@
 // zdma_cg_ctl_fv: formal bench top of the clock-gating controller. Every input is free; the only
-// assumption is reset first. The bound checker carries the assertions and covers.
+// assumption is reset first. The bound checker carries the controller's assertions and covers;
+// the bench adds a register of the gated domain and asserts that the shared reset reaches it.
 module zdma_cg_ctl_fv #(
     parameter NACT     = 1,
     parameter NWAKE    = 4,
@@ -12,8 +13,12 @@ module zdma_cg_ctl_fv #(
     input wire [NWAKE-1:0] wake,
     input wire             force_on,
     input wire             idle_off,
-    input wire             test_en
+    input wire             test_en,
+    // Data of the gated domain's register.
+    input wire             domain_data
 );
+  localparam [1:0] MODE_OFF = 2'd2;
+
   wire             gclk;
   wire             gate_en;
   wire [      1:0] mode;
@@ -48,4 +53,38 @@ module zdma_cg_ctl_fv #(
   reg before_edge_reg = 1'b1;
   always @(posedge clk) before_edge_reg <= 1'b0;
   always @(*) if (before_edge_reg) m_reset_first : assume (!rst_n);
+
+  // A register of the gated domain on the shared synchronous reset. Single-clock proofs read the
+  // gate's cycle-level abstraction, where gclk high in a step is a pulse: the domain's edge at the
+  // end of that cycle. Multiclock proofs clock it on gclk itself, behind the latch model.
+  reg domain_state_reg;
+`ifdef ZDMA_CG_GATE_ABSTRACT
+  always @(posedge clk) begin
+    if (gclk) begin
+      if (!rst_n) domain_state_reg <= 1'b0;
+      else domain_state_reg <= domain_data;
+    end
+  end
+`else
+  always @(posedge gclk) begin
+    if (!rst_n) domain_state_reg <= 1'b0;
+    else domain_state_reg <= domain_data;
+  end
+`endif
+
+  // reset_edge_reg: the last rising edge of clk sampled rst_n low. reset_off_set_reg: that edge
+  // ended a reset cycle in operation, in OFF, with the domain's register set.
+  reg reset_edge_reg;
+  reg reset_off_set_reg;
+  always @(posedge clk) begin
+    reset_edge_reg    <= !rst_n;
+    reset_off_set_reg <= !before_edge_reg && !rst_n && mode == MODE_OFF && domain_state_reg;
+  end
+
+  // From every edge that sampled the reset up to the next edge, the domain is in its reset state,
+  // however short the reset and whatever the mode.
+  always @(*) begin
+    if (!before_edge_reg && reset_edge_reg) a_domain_reset_taken : assert (!domain_state_reg);
+    if (!before_edge_reg) c_domain_reset_in_off : cover (reset_off_set_reg);
+  end
 endmodule
