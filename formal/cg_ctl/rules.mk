@@ -9,8 +9,7 @@ FORMAL_CG_TASKS := prove_d1_i1_pdr prove_d1_i3_pdr prove_d1_i16_pdr prove_d2_i1_
   cover_d8_i16 prove_mc_d1_i1_pdr prove_mc_d2_i3_pdr prove_mc_d8_i3_pdr cover_mc_d2_i3 \
   prove_gate_pdr cover_gate
 FORMAL_CG_DIR := $(BUILD)/formal/cg_ctl
-FORMAL_CG_SOURCES := sva/zdma_cg_ctl_chk.sv,formal/cg_ctl/zdma_cg_ctl_fv.sv,\
-  formal/cg_ctl/zdma_clock_gate_fv.sv
+FORMAL_CG_SOURCES := sva/zdma_cg_ctl_chk.sv,formal/cg_ctl/zdma_cg_ctl_fv.sv,formal/cg_ctl/zdma_clock_gate_fv.sv
 # An output that is a decode of a register: Yosys reduces its assertion to constant true.
 FORMAL_CG_FOLDED := a_running
 
