@@ -48,7 +48,10 @@ Ports
 ============ === ===== ==================================================================
 port         dir width meaning
 ============ === ===== ==================================================================
-clk, rst_n   in  1
+clk          in  1
+rst_n        in  1     synchronous reset, active low: both edges launched by a register on
+                       ``clk`` (a reset that asserts asynchronously is registered first), no
+                       timing exception on it, since it reaches the gate's enable
 activity     in  NACT  the domain is busy (any bit high restarts the idle count)
 wake         in  NWAKE wake requests from the ungated side, levels or pulses
 force_on     in  1     software force-on: RUN, no step down
@@ -56,7 +59,7 @@ idle_off     in  1     step down to OFF (1) or to DIV (0)
 test_en      in  1     scan: the gated clock runs every cycle, whatever the mode
 gclk         out 1     gated clock of the domain
 gate_en      out 1     the enable the gate latches (high: a pulse this cycle): the enable
-                           register, or ``rst_n`` low
+                       register, or ``rst_n`` low
 mode         out 2     RUN 0, DIV 1, OFF 2
 running      out 1     mode is RUN
 cg_en        out 1     mode is DIV: drives ``zdma_arb``'s ``cg_en``
@@ -85,7 +88,7 @@ values of that cycle. A DIV *period* is DIV cycles: a phase counter runs 0 to DI
 and ``gate_en`` is high in phase 0.
 
 ====== ============================== ===================================================
-mode   ``gate_en``                    leaves
+mode   ``gate_en`` (outside reset)    leaves
 ====== ============================== ===================================================
 RUN    1 every cycle                  to DIV or OFF (``idle_off``) after IDLE_CYC cycles
                                       with no activity, no wake pending and no force_on
@@ -109,7 +112,8 @@ cycle is phase 0, so it is a pulse. The mode's unused code goes to RUN: a fault 
 domain gated.
 
 Mode changes take effect only at a pulse boundary: from DIV only after the last cycle of a
-period, so no period is shortened and no pulse doubled. With ``test_en`` high, ``gclk`` runs every
+period, so no period is shortened and no pulse doubled outside reset. A reset ends the period at
+once, and its cycles are pulses, so a reset in DIV can put two pulses in consecutive cycles. With ``test_en`` high, ``gclk`` runs every
 cycle; the mode machine goes on as without it. At DIV 1 the DIV mode is RUN with a different
 ``cg_en``.
 
@@ -127,9 +131,10 @@ the arbiter of the first release runs on ``clk``, not on ``gclk``, so OFF stops 
 the gated clock. The phase is 0 outside DIV and the idle count 0 outside RUN.
 
 With the arbiter's GATE_DIV equal to DIV, ``cg_en`` rises in the first DIV cycle (phase 0) and
-falls after the last cycle of a period, so the arbiter's ``step_en`` is high exactly in the
-``gate_en`` cycles while the domain is in DIV. While any bit is pending the mode is RUN or on its way to it,
-and RUN does not step down, so no request is lost while the domain is gated.
+falls after the last cycle of a period, so outside reset the arbiter's ``step_en`` is high
+exactly in the ``gate_en`` cycles while the domain is in DIV (in a reset cycle the arbiter is in
+reset too). While any bit is pending the mode is RUN or on its way to it, and RUN does not step
+down, so no request is lost while the domain is gated.
 
 Wake latency, from a cycle w with ``wake`` high to the first cycle in RUN (a pulse every cycle):
 
@@ -158,11 +163,12 @@ simulation model, where it must find exactly one latch (the gate's), and the mod
 Verification
 ------------
 
-- Formal bench (``make formal-cg-ctl``): ``gate_en`` changes only at a pulse boundary and the
-  gate model holds it through the high phase (no glitch, no short pulse); the wake latency bound;
-  no lost request (a pending request sees a pulse before it is cleared); legal mode transitions;
-  ``test_en`` wins; ``gate_en`` high in every reset cycle and every rising edge that samples
-  ``rst_n`` low passed to ``gclk``; covers of every state and branch and of gate off, wake, DIV
+- Formal bench (``make formal-cg-ctl``): outside reset ``gate_en`` changes only at a pulse
+  boundary; the gate model holds it through the high phase (no glitch, no short pulse); the wake
+  latency bound; no lost request (a pending request sees a pulse before it is cleared); legal mode
+  transitions; ``test_en`` wins; ``gate_en`` high in every reset cycle and every rising edge that
+  samples ``rst_n`` low passed to ``gclk``, and a register of the domain on ``gclk`` at its reset
+  value after every such edge; covers of every state and branch and of gate off, wake, DIV
   pulses.
 - C++ tests (``tb/cg_ctl/``) with the behavioural gate: every mode and transition, a wake in each
   phase of the DIV period, a wake during the idle countdown, ``test_en``, reset in operation,

@@ -25,8 +25,8 @@ assertion                      claim
 ``a_gate_en_in_reset``         ``gate_en`` high in every cycle with ``rst_n`` low, whatever the
                                mode (the one assertion not disabled by the reset)
 ``a_phase_reset``              after a reset: phase 0 (DIV > 1)
-``a_gate_en_run/div/off``      ``gate_en`` every cycle in RUN, in phase 0 only in DIV, never in
-                               OFF: one pulse per period, none doubled
+``a_gate_en_run/div/off``      outside reset, ``gate_en`` every cycle in RUN, in phase 0 only in
+                               DIV, never in OFF: one pulse per period, none doubled
 ``a_phase_count``              the design's phase is the page's in DIV
 ``a_run_holds``                RUN stays RUN unless the IDLE_CYC-th quiet cycle has passed
 ``a_run_steps_down``           after it, DIV or OFF as ``idle_off`` said in that cycle
@@ -280,5 +280,5 @@ list: 89 tests, 89 passed.
   ``mixed`` (aborts, resets in operation, ``force_on``, ``idle_off`` and ``test_en`` switched),
   two seeds each, with the top's checker (``tb/top/top_checker.h``) checking every copy and
   ending and L_RG and L_AI of :doc:`latency` on every grant and abort, the controller against its
-  model, the arbiter's step enable equal to ``gate_en`` in every DIV cycle, and every bound
-  checker of ``sva/`` that binds in zdma_top and the controller's.
+  model, the arbiter's step enable equal to ``gate_en`` in every DIV cycle outside reset, and
+  every bound checker of ``sva/`` that binds in zdma_top and the controller's.
