@@ -379,16 +379,15 @@ Error table, times in cycles at a zero-wait slave:
 case                       bus traffic                          ending
 ========================== ==================================== =============================
 head misaligned            none                                 error DESC_MISALIGNED, start+2
-abort in start cycle or    none                                 done ABORTED, start+2
-CHECK
-F(0) ERROR                 F(0) up to its two-cycle ERROR        error FETCH_ERROR, the cycle
+abort at start or in CHECK none                                 done ABORTED, start+2
+F(0) ERROR                 F(0) up to its two-cycle ERROR       error FETCH_ERROR, the cycle
                                                                 after F(0)'s ``burst_end``
 channel rejects Dk         WB(k-1), F(k+1) finish               error, channel code, the cycle
                                                                 after max(d_k, the last job's
                                                                 ``burst_end``)
 F(k+1) ERROR, NEXT         WB(k)                                error, the cycle after WB(k)'s
 misaligned                                                      ``burst_end``
-last descriptor done       WB(k), in REQ two cycles after        done OK, the cycle after WB(k)'s
+last descriptor done       WB(k), in REQ two cycles after       done OK, the cycle after WB(k)'s
                            max(d_k, the last job's end)         ``burst_end``
 WB ERROR                   tenure in progress cut; channel      error WB_ERROR, when both are
                            aborted                              idle, + 1
