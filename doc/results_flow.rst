@@ -16,7 +16,11 @@ Runs, from the repository root on clones of the tree:
 - companion cores: ``make pnr-<block> PNR_CORES=2`` for each, on its RTL as released;
 - ``make pnr PNR_CORES=2`` again on a clone of the released tree before the scatter-gather fetcher
   was added: every block gave the figures below to the last digit (the flow is deterministic);
-- ``make pnr-zdma_sg PNR_CORES=2`` on the fetcher's RTL as released.
+- ``make pnr-zdma_sg PNR_CORES=2`` on the fetcher's RTL as released;
+- ``make pnr-zdma_cg_ctl PNR_CORES=2`` on the clock-gating controller with the reset term in its
+  gate enable, twice (in the work tree and on a clone of the tree), the same figures both times;
+  the controller's earlier layout, without the term, gave setup/hold 7.679/0.588 ns slow and
+  11.896/0.019 ns fast with 143 cells.
 
 Constraints
 -----------
@@ -43,7 +47,7 @@ zdma_chan        3.323   0.670   6.895  0.017  0     4209   41172   82373
 zdma_top         2.055   0.639   11.226 0.040  0     17528  168115  340319
 zdma_ahb_timeout 4.615   0.679   6.706  0.038  0     935    9205    9774
 zdma_apb_bridge  2.580   0.658   6.046  0.034  0     1266   10704   19399
-zdma_cg_ctl      7.679   0.588   11.896 0.019  0     143    1150    2432
+zdma_cg_ctl      5.122   0.645   6.834  0.043  0     145    1166    2432
 zdma_trace       2.711   0.693   6.809  0.029  0     12096  159006  337130
 zdma_sg          4.284   0.649   6.572  0.033  0     2445   18928   23543
 ================ ======= ======= ====== ====== ===== ====== ======= =======
@@ -65,7 +69,9 @@ Critical paths at the slow corner:
   4.6 left).
 - zdma_apb_bridge: ``m_pslverr`` to ``s_hresp``, the AHB response decoded from the APB slave's as
   specified.
-- zdma_cg_ctl: ``wake`` to the mode register, the wake that acts in the cycle it arrives.
+- zdma_cg_ctl: ``rst_n`` to the ``gate_en`` pin, the reset term of the gate's enable, a
+  feed-through with 20 - 6 - 6 ns for the logic. Its path to the clock-gate cell's enable is
+  timed as the cell's setup and hold against ``clk`` and is not the worst.
 - zdma_trace: ``probe`` through the change detection and trigger logic to a RAM entry, the probe
   used in the cycle it arrives.
 - zdma_sg: ``abort`` to ``arb_cancel``, the requester's cancel, a feed-through as in the channel
