@@ -53,6 +53,13 @@ Companion cores
 - ``zdma_cg_ctl``: ``gclk``, like ``clk``, has no port delay in the constraints (a clock timed as
   data against itself fails hold by construction); the sky130 clock-gate cell itself is not in
   the formal bench or the C++ tests, which use the wrapper's simulation model.
+- ``zdma_cg_ctl``: ``rst_n`` reaches the clock gate's enable, so the controller relies on the
+  reset being synchronous, both edges launched by a register on ``clk``, as its port table says
+  (found by a probe). A reset that asserts asynchronously, as the output of an
+  asynchronous-assert reset synchronizer does, or a timing exception on ``rst_n``, could land in
+  the gate cell's setup and hold window and cut a ``gclk`` pulse short; no simulation or proof
+  here models that window (the multiclock proofs let ``rst_n`` move at any step and show no
+  glitch in the behavioural latch only).
 - ``zdma_sg``: the restart-latency bound R and the prefetch bound E are checked in simulation
   only (``make test``); the formal bench proves the exact hand-off rule and the walk's
   abort-to-idle bound, not R. The formal bench runs at NREQ 2 with the channel at BURST_MAX 2 and 4
