@@ -29,7 +29,10 @@ settings:
 - `zdma_apb_bridge`: AHB-Lite slave to APB4 master for NAPB (1 to 16) I/O modules on an address
   map, with byte strobes, PPROT, PSLVERR and an APB clock enable.
 - `zdma_cg_ctl`: glitch-free clock-gating controller with wake-on-request; its `cg_en` drives
-  `zdma_arb`; the gated clock leaves through the clock-gate wrapper `zdma_clock_gate`.
+  `zdma_arb`; the gated clock leaves through the clock-gate wrapper `zdma_clock_gate`. The gate
+  opens in every cycle of the synchronous reset, so a reset of any length, one cycle among them,
+  reaches the gated domain (`make test` checks a register of the domain after every edge;
+  `make pnr-zdma_cg_ctl`: routed, 0 DRC, setup and hold met at both corners at 50 MHz).
 - `zdma_trace`: trigger-and-capture trace buffer for the handshake signals: mask/match, edge and
   external triggers, a pre- and post-trigger window, store-on-change entries with cycle counts in a
   RAM behind a wrapper, configuration and readout through an APB4 slave.
