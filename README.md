@@ -78,7 +78,8 @@ What runs where:
 | `make pnr` | outside CI | the stock OpenROAD flow takes each block to a routed layout; needs `FLOW_HOME` and `PDK_ROOT`; hours |
 
 `.ci/run` on a clean clone with an empty HOME took 17 minutes on 8 cores for the six CI
-targets (formal-ci 9 minutes, mutants under 2). The whole formal set takes longer than CI's half
+targets (formal-ci 9 minutes, mutants under 2), and 28 minutes on the same 8 cores while a layout
+run used two of them (568 tests passed, every formal-ci target PASS, 30 mutants killed). The whole formal set takes longer than CI's half
 hour; `make formal` runs it, and the results
 pages say what each run gave.
 
