@@ -87,9 +87,9 @@ halfword ``4'b0011 << HADDR[1:0]``      ``HADDR[0] == 0``
 word     ``4'b1111``                    ``HADDR[1:0] == 0``
 ======== ============================== ====================
 
-PSTRB is 0 on reads. PWDATA is HWDATA as it stands on the bus (the byte lanes of AHB-Lite are
-those of APB4). PPROT: ``PPROT[0]`` privileged = ``HPROT[1]``, ``PPROT[1]`` = 0 (secure: AHB-Lite
-carries no security attribute), ``PPROT[2]`` instruction = ``!HPROT[0]``.
+PSTRB is 0 on reads. A write's PWDATA is HWDATA as it stands on the bus (the byte lanes of
+AHB-Lite are those of APB4). PPROT: ``PPROT[0]`` privileged = ``HPROT[1]``, ``PPROT[1]`` = 0
+(secure: AHB-Lite carries no security attribute), ``PPROT[2]`` instruction = ``!HPROT[0]``.
 
 APB side
 --------
@@ -126,9 +126,9 @@ Details
   base or size is not a multiple of 4 lets a word reach past its end), and a region that runs
   past 2^32 ends there.
 - After a transfer PSEL and PENABLE fall; PADDR, PWRITE, PSTRB and PPROT keep their last values,
-  so the bus does not toggle while idle. PWDATA is loaded from HWDATA when a write's SETUP is
-  loaded (HWDATA is held by the master through the data phase). A read that follows a read to
-  the same slave keeps its PSEL high, as in the waveform below.
+  so the bus does not toggle while idle. PWDATA is loaded from HWDATA only when a write's
+  SETUP is loaded (HWDATA is held by the master through the data phase). A read that follows a
+  read to the same slave keeps its PSEL high, as in the waveform below.
 - ``s_hrdata`` is the PRDATA of the slave whose PSEL is high, 0 when none is; it means something
   only in the cycle a read completes with OKAY.
 - Reset is synchronous on any ``clk`` edge, whatever ``pclken`` does: the AHB side goes to
