@@ -6,7 +6,8 @@ monitor cannot see it, since the arbiter is not idle. zdma_ahb_timeout sits betw
 one AHB-Lite slave. In normal operation it is transparent: address, control and write data pass to
 the slave and the slave's response passes back, with no added cycle. A data phase whose
 HREADYOUT stays low for TIMEOUT_CYC cycles is ended by the block itself with the two-cycle ERROR
-response; then the slave is blocked until it completes the abandoned transfer.
+response; then the slave is blocked until it completes the abandoned transfer, and a transfer
+accepted after that goes to it.
 
 The core is usable alone: file list ``rtl/zdma_ahb_timeout.f``, tests in ``tb/ahb_timeout/``,
 formal bench in ``formal/ahb_timeout/``, flow settings in ``flow/zdma_ahb_timeout/``. One clock
@@ -67,7 +68,7 @@ m_hready       out 1       HREADY to the slave
 m_hreadyout    in  1       from the slave
 m_hresp        in  1
 m_hrdata       in  HDATA_W
-blocked        out 1       the slave is blocked: not forwarded, transfers answered ERROR
+blocked        out 1       the block answers the bus itself: every state other than PASS
 timeout_flag   out 1       sticky: a timeout happened since reset or the last clear
 timeout_clear  in  1       clears ``timeout_flag`` (the count and capture stay)
 timeout_count  out 8       timeouts since reset, saturating at 255
@@ -94,21 +95,41 @@ TO_ERR1           ``s_hreadyout`` 0, ``s_hresp`` ERROR: first cycle of the block
 TO_ERR2           ``s_hreadyout`` 1, ``s_hresp`` ERROR: second cycle. Capture, count and flag
                   are updated.
 BLOCKED           IDLE and BUSY cycles, and cycles that do not select the block, get OKAY with
-                  zero wait; a transfer accepted here is answered with the two-cycle ERROR
-                  (BLK_ERR1, BLK_ERR2) and never forwarded.
-BLK_ERR1/2        ``s_hreadyout`` 0 then 1, ``s_hresp`` ERROR.
+                  zero wait.
+BLK_ERR1/2        ``s_hreadyout`` 0 then 1, ``s_hresp`` ERROR: the block's answer to a transfer
+                  it refused.
 ================= ==========================================================================
 
-Outside PASS the slave sees ``m_hsel`` 0, ``m_htrans`` IDLE, and ``m_hready`` = its own
-``m_hreadyout``, so the abandoned data phase goes on at the slave until the slave raises
-HREADYOUT; that response is dropped, and ``s_hrdata`` is 0 outside PASS. ``m_hwdata`` outside
-PASS holds the write data of the abandoned transfer, so an abandoned write lands with its own
-data. The slave is *pending* from an address phase it accepts (``m_hsel``, ``m_htrans`` NONSEQ or
-SEQ, ``m_hready``) until a cycle with ``m_hready`` high. The block returns to PASS from BLOCKED,
-TO_ERR2 or BLK_ERR2 in the cycle after the slave is no longer pending. A transfer accepted in any
-state other than PASS is answered with ERROR and never forwarded, even in the cycle the slave
-recovers; the first transfer accepted in PASS is forwarded. ``blocked`` is a register, high in
-every state other than PASS.
+The slave is *pending* through the data phase of an address phase it accepted (``m_hsel``,
+``m_htrans`` NONSEQ or SEQ, ``m_hready``): from the next cycle up to and including the cycle with
+``m_hready`` high that ends it. TO_ERR2, BLOCKED and BLK_ERR2 are the cycles in which the bus can
+hand the block a transfer (its own HREADYOUT is high); from each of them the next state is:
+
+============================================== ===========================================
+in TO_ERR2, BLOCKED or BLK_ERR2                next state
+============================================== ===========================================
+transfer accepted, slave not pending           PASS: the transfer is forwarded to the slave
+transfer accepted, slave pending               BLK_ERR1: answered with ERROR, not forwarded
+no transfer, slave pending after this cycle    BLOCKED
+no transfer, slave not pending after it        PASS
+============================================== ===========================================
+
+"Slave not pending" is the slave's state in the cycle itself: a transfer accepted in the very
+cycle in which the slave completes the abandoned data phase is still refused, and one accepted in
+any later cycle reaches the slave. So a master that keeps its next transfer on the bus through the
+ERROR response, or retries at once with IDLE then NONSEQ, reaches a recovered slave with no added
+cycle.
+
+The slave is *open* to the bus in PASS, and in TO_ERR2, BLOCKED and BLK_ERR2 while it is not
+pending: then ``m_hsel``, ``m_htrans`` and ``m_hready`` are the bus's (``s_hsel``, ``s_htrans``,
+``s_hready``). In every other cycle the slave sees ``m_hsel`` 0, ``m_htrans`` IDLE, and
+``m_hready`` = its own ``m_hreadyout``, so the abandoned data phase goes on at the slave until
+the slave raises HREADYOUT; that response is dropped. ``m_haddr``, ``m_hwrite``, ``m_hsize``,
+``m_hburst`` and ``m_hprot`` follow the bus in every state. Outside PASS the bus sees the block's
+own response and ``s_hrdata`` is 0, and ``m_hwdata`` holds the write data of the abandoned
+transfer, so an abandoned write lands with its own data. A forwarded transfer's data phase runs
+in PASS, with the slave's response, as any other. ``blocked`` is a register, high in every state
+other than PASS.
 
 The wait counter counts in PASS while the slave is pending and ``m_hreadyout`` is low, and
 restarts at 0 with each data phase. A data phase thus lasts at most TIMEOUT_CYC + 2 cycles. If
@@ -129,6 +150,21 @@ Timeout of a read at TIMEOUT_CYC 3 (accepted in cycle a)::
 The slave completes the abandoned read in cycle r (its response is dropped) and the transfer of
 cycle r+1 is forwarded.
 
+Timeout of a write at TIMEOUT_CYC 2, with a master that keeps its next transfer T1 on the bus
+through the ERROR response (T0 accepted in cycle a); the slave completes the abandoned write in
+a+3, so T1, accepted in a+4, is forwarded::
+
+  cycle        a      a+1    a+2    a+3    a+4    a+5
+  s_htrans     NONSEQ NONSEQ NONSEQ NONSEQ NONSEQ NONSEQ
+  transfer     T0     T1     T1     T1     T1     T2
+  m_htrans     NONSEQ NONSEQ NONSEQ IDLE   NONSEQ NONSEQ
+  m_hready     1      0      0      1      1      1
+  m_hreadyout  1      0      0      1      1      1
+  pending      .      1      1      1      .      1
+  state        PASS   PASS   PASS   TO_E1  TO_E2  PASS
+  s_hreadyout  1      0      0      0      1      1
+  s_hresp      OKAY   OKAY   OKAY   ERROR  ERROR  OKAY
+
 Status pins
 -----------
 
@@ -144,9 +180,10 @@ State encoding (RTL, for checkers and debug): PASS 0, TO_ERR1 1, BLOCKED 2, TO_E
 Timing
 ------
 
-The pass-through is combinational (``s_*`` to ``m_*`` and back) through one 2:1 selection on the
-state register, so the block adds no cycle. At 50 MHz with 6 ns of port delay on each side this
-leaves 8 ns for the feed-through; every other output is a register.
+The pass-through is combinational (``s_*`` to ``m_*`` and back) through one 2:1 selection
+driven by registers (the state and the slave's pending bit), so the block adds no cycle. At
+50 MHz with 6 ns of port delay on each side this leaves 8 ns for the feed-through; every other
+output is a register.
 
 Verification
 ------------
@@ -154,12 +191,15 @@ Verification
 - Formal bench (``make formal-ahb-timeout``): the bus side always sees a legal AHB-Lite response
   (ERROR is two cycles, HREADYOUT low then high; OKAY with HREADYOUT high ends a data phase);
   no data phase lasts more than TIMEOUT_CYC + 2 cycles; in PASS the outputs equal the slave's;
-  no address phase reaches the slave outside PASS; after recovery the block is in PASS; covers of
-  every state and of a timeout, a recovery and a normal transfer. The only assumptions: reset in
+  no address phase reaches the slave while it is pending; a transfer accepted while the slave is
+  not pending reaches it, and one accepted while it is pending is answered with ERROR; after
+  recovery the block is in PASS; covers of every state and of a timeout, a recovery, a transfer
+  forwarded in each of TO_ERR2 and BLK_ERR2, and a normal transfer. The only assumptions: reset in
   step 0 and the bus master's AHB-Lite rules (address held in wait states).
 - C++ tests (``tb/ahb_timeout/``): a slave model that hangs on chosen addresses for chosen
-  durations, random waits below and above the limit, reset in operation, random initial state,
-  against a reference model of the block written from this page.
+  durations, random waits below and above the limit, masters that keep their next transfer
+  through an ERROR or retry at once with IDLE then NONSEQ, reset in operation, random initial
+  state, against a reference model of the block written from this page.
 - System test: the block between ``zdma_top`` and the AHB slave model in a test wrapper in
   ``tb/``: a channel that meets a hung slave ends with BUS_ERROR instead of hanging, and the other
   channels finish their copies.
