@@ -99,6 +99,13 @@ The APB registers (``m_psel``, ``m_penable``, ``m_paddr``, ``m_pwrite``, ``m_pwd
 so every APB signal holds between enabled cycles; PREADY, PSLVERR and PRDATA are sampled only in
 such cycles.
 
+With ``pclken`` high once every K cycles, an APB slave clocked by ``clk`` sees each phase held
+for K cycles. It must step only at APB edges, taking ``pclken`` as the enable of its APB
+registers (as ``zdma_trace``'s ``pclken`` input does): it then takes each transfer once, decides
+PREADY, PSLVERR and PRDATA for the edge at which the bridge samples them, and acts on a write
+once. A slave that decodes SETUP and ACCESS in every ``clk`` cycle is correct only with
+``pclken`` tied high.
+
 ====== ============================================== ========
 state  at an APB edge                                 next
 ====== ============================================== ========

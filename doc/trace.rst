@@ -9,7 +9,7 @@ the previous entry, so a long wait takes one entry.
 The core is usable alone: file list ``rtl/zdma_trace.f``, tests in ``tb/trace/``, formal bench in
 ``formal/trace/``, flow settings in ``flow/zdma_trace/``. One clock ``clk``, synchronous
 active-low reset ``rst_n``. Configuration and readout go through an APB4 slave, so the core sits
-behind ``zdma_apb_bridge``.
+behind ``zdma_apb_bridge``, with the bridge's ``pclken`` on its own ``pclken``.
 
 ::
 
@@ -53,6 +53,8 @@ s_pwrite    in  1
 s_pwdata    in  32
 s_pstrb     in  4     writes with a strobe other than 4'b1111 are answered with PSLVERR
 s_pprot     in  3     not used
+pclken      in  1     the APB slave steps only in cycles with ``pclken`` high: the APB
+                      master's ``pclken``, tied high behind a master that steps every cycle
 s_prdata    out 32
 s_pready    out 1
 s_pslverr   out 1
@@ -84,8 +86,8 @@ ENTRY_HI    0x804  RO  entry i at 0x804 + 8i: bits DELTA_W-1..0 ``delta``, bit 3
 =========== ====== === =========================================================================
 
 The readout window holds DEPTH entries in capture order, oldest first: index 0 is the oldest
-entry kept. It reads through the RAM's read port with one wait state (PREADY low in the first
-ACCESS cycle). The whole window, 0x800 to 0xFFF, reads this way at every DEPTH. Writes to a
+entry kept. It reads through the RAM's read port with one wait state (PREADY low at the first
+ACCESS edge). The whole window, 0x800 to 0xFFF, reads this way at every DEPTH. Writes to a
 read-only register, an address outside the map, or a PRE/POST pair that does not fit are answered
 with PSLVERR and change nothing. Configuration written while not IDLE or DONE is answered with
 PSLVERR, except CTRL's ``disarm``.
@@ -99,7 +101,7 @@ Register details
   an address outside the map return 0 with no PSLVERR; writes there are answered with PSLVERR.
 - CTRL: ``arm`` is taken in IDLE and DONE; a CTRL write without ``disarm`` in ARMED or TRIGGERED
   is answered with PSLVERR. A write with ``disarm`` is always taken (to IDLE, the enable bits
-  left as they are while a capture runs); it acts after its ACCESS cycle, whose capture step
+  left as they are while a capture runs); it acts after its ACCESS edge, whose capture step
   (entry, trigger, TRIG_POS) still happens; with ``arm`` and ``disarm`` together, ``disarm`` wins.
   A CTRL write taken in IDLE or DONE also writes the enable bits.
 - Arming clears the entries kept, the pointers, the trigger index, the stamp, the delta and the
@@ -109,11 +111,18 @@ Register details
 - TRIG_POS's stamp counts cycles from the first armed cycle (0) to the trigger cycle, saturating
   at 0xFFFF; it equals the sum of the deltas up to the trigger entry. While ARMED it shows the
   running count and index 0.
-- APB timing: register read data and the address and PRE/POST checks are decided in SETUP, the
-  busy check in ACCESS. A readout read starts the RAM read in SETUP; ``s_pready`` is a register,
-  low in the first ACCESS cycle of an ENTRY read and high otherwise; PRDATA is stable over both
-  ACCESS cycles. An ENTRY read returns the entry as it stood in its SETUP cycle, before a capture
-  write in that cycle. ``s_pslverr`` is high only in ACCESS.
+- APB timing: the APB slave steps only at *APB edges*, cycles with ``pclken`` high, as the
+  master does; between edges the master holds every APB signal, however many cycles it holds a
+  phase, and the slave's registers hold too. So each transfer is taken once: register read data
+  and the address and PRE/POST checks are decided at the SETUP edge (the SETUP cycle with
+  ``pclken`` high), the busy check and the write's effect at the ACCESS edge in which
+  ``s_pready`` is high. A readout read starts the RAM read at its SETUP edge; ``s_pready`` is a
+  register, low through the first ACCESS phase of an ENTRY read up to and including its first
+  ACCESS edge (one APB wait state), and high otherwise; PRDATA is stable through ACCESS. An
+  ENTRY read returns the entry as it stood in its SETUP edge cycle, before a capture write in
+  that cycle. ``s_pslverr`` is high only in ACCESS, and its value at the ACCESS edge is the
+  transfer's answer. The capture steps in every ``clk`` cycle, whatever ``pclken`` does, and
+  reset acts on every ``clk`` edge.
 - The probe is used in the cycle it arrives, with no input register.
 
 States
@@ -153,13 +162,20 @@ entries after it, then DONE: no RAM write after DONE. A DEPTH-entry RAM holds th
 Verification
 ------------
 
-- Formal bench (``make formal-trace``): the APB register rules (PREADY and PSLVERR only in ACCESS,
-  read data stable), the state machine, no RAM write after DONE, the trigger entry's index, the
-  number of entries kept before (at most PRE) and after (exactly POST) the trigger; covers of every
-  state and branch and of a trigger taken, a window filled, a readout.
-- C++ tests (``tb/trace/``): an APB master driver and a reference model of the capture written from
-  this page; every trigger kind, windows at both ends of their range, a delta that saturates,
-  reset in operation, random initial state.
+- Formal bench (``make formal-trace``), with ``pclken`` free and an APB master that steps only
+  at APB edges: the APB register rules (PREADY and PSLVERR only in ACCESS, read data stable, one
+  effect per transfer), the state machine, no RAM write after DONE, the trigger entry's index,
+  the number of entries kept before (at most PRE) and after (exactly POST) the trigger; covers of
+  every state and branch and of a trigger taken, a window filled, a readout, a transfer with
+  phases held over several cycles.
+- C++ tests (``tb/trace/``): an APB master driver that holds each phase for K cycles with
+  ``pclken`` high once every K cycles (K = 1 and more), and a reference model of the capture
+  written from this page; every trigger kind, windows at both ends of their range, a delta that
+  saturates, reset in operation, random initial state.
+- System test with the bridge: ``zdma_apb_bridge`` at its defaults with the core on its first
+  APB slave and ``pclken`` high once every K cycles, K = 1, 2, 4 and 8: configuration, arming, a
+  capture that triggers and finishes within one transfer's held ACCESS, and the readout, every
+  response and entry against the reference model.
 - System test: a test wrapper in ``tb/trace/`` probes ``zdma_top``'s requester states, arbiter state,
   pending bits and step enable, with ``hang`` as the external trigger, runs the planted-bug hang (a
   deliberate test bug in a copy of ``zdma_req_hs``), reads the trace out and checks that it shows
