@@ -108,6 +108,14 @@ module zdma_ahb_timeout #(
   wire                    wait_cycle = in_pass && pending_reg && !m_hreadyout;
   wire                    limit_hit = wait_cycle && (wait_reg == WAIT_LAST);
   wire                    in_to_err2 = (state_reg == ST_TO_ERR2);
+  wire                    in_blocked = (state_reg == ST_BLOCKED);
+  wire                    in_blk_err2 = (state_reg == ST_BLK_ERR2);
+  // The states whose own HREADYOUT is high, in which the bus can hand the block a transfer.
+  wire                    in_ready_state = in_to_err2 || in_blocked || in_blk_err2;
+  // The slave is open to the bus in PASS, and in a ready state once its abandoned data phase has
+  // ended. It decodes only the state and pending registers, so the bus-to-slave paths keep one
+  // 2:1 selection.
+  wire                    slave_open = in_pass || (in_ready_state && !pending_reg);
 
   always @* begin
     state_next = state_reg;
@@ -119,10 +127,11 @@ module zdma_ahb_timeout #(
       end
       ST_TO_ERR1: state_next = ST_TO_ERR2;
       ST_BLK_ERR1: state_next = ST_BLK_ERR2;
-      // The slave never saw an address phase accepted outside PASS, so it is always answered by
-      // the block, even when the slave has just recovered.
+      // A transfer accepted while the slave is open has reached it, so its data phase runs in
+      // PASS. One accepted while the slave is still pending, even in the cycle it completes the
+      // abandoned data phase, never reached it and is answered by the block.
       ST_TO_ERR2, ST_BLOCKED, ST_BLK_ERR2: begin
-        if (accept) state_next = ST_BLK_ERR1;
+        if (accept) state_next = pending_reg ? ST_BLK_ERR1 : ST_PASS;
         else if (!slave_pending_next) state_next = ST_PASS;
         else state_next = ST_BLOCKED;
       end
@@ -196,17 +205,19 @@ module zdma_ahb_timeout #(
     hold_wdata_reg <= hold_wdata_next;
   end
 
-  // Pass-through: one selection on the state register. Address and control go to the slave
-  // unchanged; with HSEL low and HTRANS IDLE outside PASS it ignores them.
-  assign m_hsel         = in_pass && s_hsel;
+  // Pass-through: HSEL, HTRANS and HREADY select on the slave being open, the response and write
+  // data on PASS. Address and control go to the slave unchanged; with HSEL low and HTRANS IDLE
+  // while it is closed it ignores them, and HREADY from its own HREADYOUT lets it finish the
+  // abandoned data phase.
+  assign m_hsel         = slave_open && s_hsel;
   assign m_haddr        = s_haddr;
-  assign m_htrans       = in_pass ? s_htrans : `ZDMA_HTRANS_IDLE;
+  assign m_htrans       = slave_open ? s_htrans : `ZDMA_HTRANS_IDLE;
   assign m_hwrite       = s_hwrite;
   assign m_hsize        = s_hsize;
   assign m_hburst       = s_hburst;
   assign m_hprot        = s_hprot;
   assign m_hwdata       = in_pass ? s_hwdata : hold_wdata_reg;
-  assign m_hready       = in_pass ? s_hready : m_hreadyout;
+  assign m_hready       = slave_open ? s_hready : m_hreadyout;
   assign s_hreadyout    = in_pass ? m_hreadyout : state_reg[OWN_READY_BIT];
   assign s_hresp        = in_pass ? m_hresp : state_reg[OWN_RESP_BIT];
   assign s_hrdata       = in_pass ? m_hrdata : {HDATA_W{1'b0}};
