@@ -1,7 +1,8 @@
 // zdma_trace: trigger-and-capture trace buffer. Stores the probe on change with the cycles since
 // the previous entry, keeps at most PRE entries before the trigger entry and POST after it, and
-// reads them out oldest first through an APB4 slave. States: IDLE 0, ARMED 1, TRIGGERED 2,
-// DONE 3. A RAM entry is {mark, delta, sample}; the kept entries run from start_reg for count_reg.
+// reads them out oldest first through an APB4 slave that steps only at APB edges (pclken high),
+// while the capture steps every cycle. States: IDLE 0, ARMED 1, TRIGGERED 2, DONE 3. A RAM entry
+// is {mark, delta, sample}; the kept entries run from start_reg for count_reg.
 module zdma_trace #(
     parameter WIDTH   = 32,
     parameter DEPTH   = 64,
@@ -18,6 +19,7 @@ module zdma_trace #(
     input  wire [     31:0] s_pwdata,
     input  wire [      3:0] s_pstrb,
     input  wire [      2:0] s_pprot,
+    input  wire             pclken,
     output wire [     31:0] s_prdata,
     output wire             s_pready,
     output wire             s_pslverr,
@@ -127,7 +129,8 @@ module zdma_trace #(
   reg [PAGE_W-1:0] window_reg;
   reg [PAGE_W-1:0] window_next;
 
-  // APB transfer, decided in SETUP and answered in ACCESS.
+  // APB transfer, decided at the SETUP edge and answered at the ACCESS edge; loaded only at APB
+  // edges.
   reg [31:0] prdata_reg;
   reg [31:0] prdata_next;
   reg wait_reg;
@@ -178,9 +181,12 @@ module zdma_trace #(
   wire [DELTA_W-1:0] entry_delta = delta_sat ? {DELTA_W{1'b1}} : delta_count_reg[DELTA_W-1:0];
   wire [ENTRY_W-1:0] entry = {trig_take, entry_delta, probe};
 
-  // APB decode.
+  // APB decode. The master holds every APB signal between APB edges (cycles with pclken high), so
+  // a phase is taken only at its edge: once per transfer, however many cycles the phase is held.
   wire setup = s_psel && !s_penable;
   wire access = s_psel && s_penable;
+  wire setup_edge = pclken && setup;
+  wire access_edge = pclken && access;
   wire in_entries = s_paddr[11];
   wire [8:0] reg_word = s_paddr[10:2];
   wire is_ctrl = !in_entries && (reg_word == REG_CTRL);
@@ -204,7 +210,8 @@ module zdma_trace #(
       is_pre || is_post;
 
   wire refused = werr_reg || (wcfg_reg && busy);
-  wire write_ok = access && s_pwrite && !refused;
+  // A write never has a wait state, so its ACCESS edge is the one with PREADY high.
+  wire write_ok = access_edge && s_pwrite && !refused;
 
   // Readout index: capture order, 0 the oldest kept entry; the RAM address counts from the ring's
   // start, modulo DEPTH.
@@ -217,7 +224,7 @@ module zdma_trace #(
     end
   endgenerate
   wire [ADDR_W-1:0] ram_rd_addr = start_reg + read_index[ADDR_W-1:0];
-  wire ram_rd_en = setup && !s_pwrite && in_entries;
+  wire ram_rd_en = setup_edge && !s_pwrite && in_entries;
 
   reg [CMP_W-1:0] index_ext;
   reg [CMP_W-1:0] count_ext;
@@ -228,7 +235,7 @@ module zdma_trace #(
     count_ext[CNT_W-1:0] = count_reg;
   end
 
-  // Register read data, taken in SETUP.
+  // Register read data, taken at the SETUP edge.
   reg [31:0] reg_rdata;
   always @* begin
     reg_rdata = 32'd0;
@@ -274,7 +281,7 @@ module zdma_trace #(
     end
   end
 
-  // Next state: capture first, then the APB write of this cycle, which takes precedence.
+  // Next state: capture first, then the APB write of an ACCESS edge, which takes precedence.
   always @* begin
     state_next = state_reg;
     count_next = count_reg;
@@ -355,8 +362,9 @@ module zdma_trace #(
     end
   end
 
-  // The APB answer is decided in SETUP from the stable address, data and strobe; only the state
-  // check waits for ACCESS, as a capture can end between the two.
+  // The APB answer is decided at the SETUP edge from the stable address, data and strobe; only the
+  // state check waits for the ACCESS edge, as a capture can end between the two. Between APB edges
+  // these registers hold, so the wait state lasts the whole first ACCESS phase.
   always @* begin
     prdata_next = prdata_reg;
     rd_entry_next = rd_entry_reg;
@@ -364,8 +372,9 @@ module zdma_trace #(
     rd_valid_next = rd_valid_reg;
     werr_next = werr_reg;
     wcfg_next = wcfg_reg;
-    wait_next = 1'b0;
-    if (setup) begin
+    wait_next = wait_reg;
+    if (pclken) wait_next = 1'b0;
+    if (setup_edge) begin
       werr_next = s_pwrite && ((s_pstrb != FULL_STROBE) || !writable || value_bad);
       wcfg_next = s_pwrite && cfg_word;
       wait_next = ram_rd_en;
@@ -454,7 +463,10 @@ module zdma_trace #(
       .rd_data(ram_rd_data)
   );
 
-  // PREADY is low only in the first ACCESS cycle of a readout read; PSLVERR only in ACCESS.
+  // PREADY is low only through the first ACCESS phase of a readout read, up to and including its
+  // first ACCESS edge. PSLVERR is high only in ACCESS and is not gated by pclken, which keeps
+  // pclken off the output path: the master samples it at the ACCESS edge, where it is the same
+  // refusal that blocks the write.
   assign s_pready  = !wait_reg;
   assign s_pslverr = access && refused;
   assign s_prdata  = rd_entry_reg ? entry_rdata : prdata_reg;
