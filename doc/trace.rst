@@ -173,9 +173,10 @@ Verification
   written from this page; every trigger kind, windows at both ends of their range, a delta that
   saturates, reset in operation, random initial state.
 - System test with the bridge: ``zdma_apb_bridge`` at its defaults with the core on its first
-  APB slave and ``pclken`` high once every K cycles, K = 1, 2, 4 and 8: configuration, arming, a
-  capture that triggers and finishes within one transfer's held ACCESS, and the readout, every
-  response and entry against the reference model.
+  APB slave and ``pclken`` high once every K cycles, K = 1, 2, 4 and 8 and at random:
+  configuration, arming, a capture that triggers and finishes within the next transfer's held
+  phases, refused writes and random register traffic, and the readout, every response and entry
+  against the reference model.
 - System test: a test wrapper in ``tb/trace/`` probes ``zdma_top``'s requester states, arbiter state,
   pending bits and step enable, with ``hang`` as the external trigger, runs the planted-bug hang (a
   deliberate test bug in a copy of ``zdma_req_hs``), reads the trace out and checks that it shows
