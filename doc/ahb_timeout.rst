@@ -118,7 +118,11 @@ no transfer, slave not pending after it        PASS
 cycle in which the slave completes the abandoned data phase is still refused, and one accepted in
 any later cycle reaches the slave. So a master that keeps its next transfer on the bus through the
 ERROR response, or retries at once with IDLE then NONSEQ, reaches a recovered slave with no added
-cycle.
+cycle. The block enters BLOCKED only while the slave stays pending, so the slave is pending in
+every BLOCKED cycle and a transfer accepted there is refused; transfers are forwarded from TO_ERR2
+and BLK_ERR2. When the count completes in the slave's own first ERROR cycle (straight to TO_ERR2,
+below), the slave completes in TO_ERR2, so a transfer accepted there is refused. A master that
+retries without a limit against a slave that never completes is refused for as long as it does.
 
 The slave is *open* to the bus in PASS, and in TO_ERR2, BLOCKED and BLK_ERR2 while it is not
 pending: then ``m_hsel``, ``m_htrans`` and ``m_hready`` are the bus's (``s_hsel``, ``s_htrans``,

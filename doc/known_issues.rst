@@ -37,6 +37,10 @@ First release
 - ``sva/zdma_pair_chk.sv`` fails slang's ``-Weverything`` when read with ``ZDMA_CHK_NO_LATENCY``
   (unused ``LAT_RG_U`` and ``lat_now``); ``make lint`` reads it without that macro, the way the
   tests do, and passes.
+- ``make lint``'s format check (``verible-verilog-format --verify``) passes a file that Verible
+  cannot parse, and covers ``rtl/``, ``sva/`` and ``tb/*.v`` only, not the test wrappers in
+  ``tb/*/``. A syntax error in ``rtl/`` or ``sva/`` fails the Verilator and slang runs of lint
+  instead; the test wrappers are parsed only by the test builds.
 - The channel checker (``sva/zdma_chan_chk.sv``) assumes the two-cycle ERROR response: with a
   slave that answers ERROR for one cycle only, which breaks AHB-Lite, ``a_err_second_idle`` and
   ``a_err_ending`` fire (found by a probe bench of the scatter-gather fetcher). The channel's own
@@ -48,6 +52,20 @@ Companion cores
 - ``zdma_ahb_timeout``: a slave that holds HREADYOUT low with no data phase in progress is not
   timed out (the counter runs only in a data phase); TIMEOUT_CYC 65535 is linted but not in the
   formal bench.
+- ``zdma_ahb_timeout``: a transfer accepted in the cycle in which the slave completes the
+  abandoned data phase is refused with ERROR, as its page allows; this includes every transfer
+  accepted in TO_ERR2 after a count completed in the slave's own first ERROR cycle. A master that
+  keeps or retries its transfer loses that one attempt; one that retries without a limit against
+  a slave that never completes is refused for as long as it retries.
+- ``zdma_ahb_timeout``: the unused state codes 4 and 6 are unreachable from reset; in code 6 the
+  state bits read as the block's own OKAY with zero wait, so a transfer accepted there (after an
+  upset, say) would get OKAY without reaching the slave before the block goes to BLOCKED.
+- ``zdma_ahb_timeout``: the system test's channels cancel their next transfer to IDLE after an
+  ERROR, so forwarding from TO_ERR2 and BLK_ERR2 is tested in the unit tests and the formal bench,
+  not in the system test.
+- ``zdma_trace``: its ``pclken`` must be the same signal as its APB master's (behind
+  ``zdma_apb_bridge``, the bridge's); with another, the slave takes a transfer zero or several
+  times, and nothing in the core can see it.
 - ``zdma_apb_bridge``: NAPB 16 is covered by the C++ tests only, not by the formal bench; the
   return of the unused APB state code to IDLE is unreachable from reset and so uncovered.
 - ``zdma_cg_ctl``: ``gclk``, like ``clk``, has no port delay in the constraints (a clock timed as
