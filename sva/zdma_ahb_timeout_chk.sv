@@ -1,7 +1,8 @@
 // Checker of zdma_ahb_timeout, written from its specification: a legal response on the bus
-// side, the data-phase bound, the pass-through, no address phase to the slave outside PASS, the
-// outputs outside PASS, recovery, and the status pins. The state is read from the pins (blocked
-// and the response); only the state cross-check and the state covers read the state register.
+// side, the data-phase bound, the pass-through, the slave closed while it is pending outside PASS
+// and open otherwise, forwarding and refusal, recovery, and the status pins. The state is read
+// from the pins and the checker's own model of the slave's data phase; only the state
+// cross-check and the state covers read the state register.
 `include "zdma_defs.vh"
 module zdma_ahb_timeout_chk #(
     parameter int HDATA_W = 32,
@@ -73,10 +74,11 @@ module zdma_ahb_timeout_chk #(
 
   logic rst_prev_reg;
   logic blocked_prev_reg;
-  logic accept_prev_reg;
   logic to_err1_prev_reg;
   logic blk_err1_prev_reg;
-  logic leave_ok_prev_reg;
+  logic refused_prev_reg;
+  logic forwarded_prev_reg;
+  logic recovering_prev_reg;
   logic first_wait_reg;
   logic [HDATA_W-1:0] hwdata_prev_reg;
   logic abandoned_write_reg;
@@ -98,16 +100,33 @@ module zdma_ahb_timeout_chk #(
   logic [`ZDMA_IDX_W-1:0] exp_master_reg;
   logic [STATE_W-1:0] state_prev_reg;
 
+  // The slave's data phase as the slave itself sees it (m_ pins): from the cycle after an address
+  // phase it accepts up to and including the cycle with its HREADY high that ends it. The slave
+  // is pending in this cycle when slave_dp_reg is set.
+  wire slave_dp_next = slave_accept || (slave_dp_reg && !m_hready);
+
   // The state as the pins show it: PASS is blocked low; the block's own ERROR starts in the first
-  // blocked cycle (TO_ERR1) or after a transfer accepted while blocked (BLK_ERR1). When the last
-  // wait cycle was already the first cycle of the slave's own ERROR, the bus has seen HREADYOUT
-  // low with ERROR, so the timeout enters TO_ERR2 at once and the bus sees one two-cycle ERROR.
+  // blocked cycle (TO_ERR1) or after a transfer refused while the slave was pending (BLK_ERR1).
+  // When the last wait cycle was already the first cycle of the slave's own ERROR, the bus has
+  // seen HREADYOUT low with ERROR, so the timeout enters TO_ERR2 at once and the bus sees one
+  // two-cycle ERROR.
   wire timeout_entry = blocked && !blocked_prev_reg;
   wire obs_to_err1 = timeout_entry && !bus_err_first_prev_reg;
   wire obs_to_err2 = to_err1_prev_reg || (timeout_entry && bus_err_first_prev_reg);
-  wire obs_blk_err1 = blocked && blocked_prev_reg && accept_prev_reg;
+  wire obs_blk_err1 = blocked && refused_prev_reg;
   wire obs_blk_err2 = blk_err1_prev_reg;
   wire obs_blocked = blocked && !obs_to_err1 && !obs_to_err2 && !obs_blk_err1 && !obs_blk_err2;
+  // TO_ERR2, BLOCKED and BLK_ERR2: the block's own HREADYOUT is high, so the bus can hand it a
+  // transfer, and the next state follows the specified next-state table.
+  wire obs_ready = obs_to_err2 || obs_blocked || obs_blk_err2;
+  // The slave is open to the bus in PASS and in those states while it is not pending.
+  wire slave_open = !blocked || (obs_ready && !slave_dp_reg);
+  // Outside PASS a transfer accepted while the slave is open is forwarded; one accepted while it
+  // is pending, even in the cycle it completes, is refused. With no transfer the block recovers
+  // once the slave is no longer pending after the cycle.
+  wire forwarded_now = blocked && slave_open && bus_accept;
+  wire refused_now = obs_ready && slave_dp_reg && bus_accept;
+  wire recovering_now = obs_ready && !bus_accept && !slave_dp_next;
   // The straight entry to TO_ERR2: the cycle that completed the count was the slave's first ERROR
   // cycle, passed through in PASS.
   wire straight_to_err2 = timeout_entry && bus_err_first_prev_reg;
@@ -119,8 +138,6 @@ module zdma_ahb_timeout_chk #(
   // in its last cycle in PASS (the master holds it through the wait states).
   wire abandoned_write_now = timeout_entry ? rec_write_reg : abandoned_write_reg;
   wire [HDATA_W-1:0] abandoned_wdata_now = timeout_entry ? hwdata_prev_reg : abandoned_wdata_reg;
-  // The slave is still pending after this cycle: an abandoned or blocked-time data phase waits.
-  wire slave_pending_next = slave_dp_reg && !m_hreadyout;
 
   // A slave that keeps the AHB-Lite response rules: ERROR in two cycles, and HREADYOUT high when
   // it has no data phase. The bus-side rules are checked while the slave has kept them: the
@@ -136,10 +153,11 @@ module zdma_ahb_timeout_chk #(
     hwdata_prev_reg <= s_hwdata;
     if (!rst_n) begin
       blocked_prev_reg         <= 1'b0;
-      accept_prev_reg          <= 1'b0;
       to_err1_prev_reg         <= 1'b0;
       blk_err1_prev_reg        <= 1'b0;
-      leave_ok_prev_reg        <= 1'b0;
+      refused_prev_reg         <= 1'b0;
+      forwarded_prev_reg       <= 1'b0;
+      recovering_prev_reg      <= 1'b0;
       first_wait_reg           <= 1'b0;
       abandoned_write_reg      <= 1'b0;
       abandoned_wdata_reg      <= '0;
@@ -160,16 +178,16 @@ module zdma_ahb_timeout_chk #(
       exp_master_reg           <= '0;
     end else begin
       blocked_prev_reg         <= blocked;
-      accept_prev_reg          <= bus_accept;
       to_err1_prev_reg         <= obs_to_err1;
       blk_err1_prev_reg        <= obs_blk_err1;
-      // TO_ERR2, BLOCKED and BLK_ERR2 are the blocked cycles with HREADYOUT high.
-      leave_ok_prev_reg        <= blocked && s_hreadyout;
+      refused_prev_reg         <= refused_now;
+      forwarded_prev_reg       <= forwarded_now;
+      recovering_prev_reg      <= recovering_now;
       first_wait_reg           <= first_after_recovery && !bus_accept;
       abandoned_write_reg      <= abandoned_write_now;
       abandoned_wdata_reg      <= abandoned_wdata_now;
       bus_dp_reg               <= bus_accept || (bus_dp_reg && !s_hreadyout);
-      slave_dp_reg             <= slave_accept || (slave_dp_reg && !m_hreadyout);
+      slave_dp_reg             <= slave_dp_next;
       bus_err_first_prev_reg   <= bus_err_first;
       slave_err_first_prev_reg <= slave_err_first;
       slave_legal_reg          <= slave_legal_now;
@@ -244,22 +262,47 @@ module zdma_ahb_timeout_chk #(
   a_pass_same_dp :
   assert property (@(posedge clk) disable iff (!rst_n)
       blocked || !slave_legal_now || bus_dp_reg == slave_dp_reg);
+  // The same whatever the slave does: PASS is entered with both data phases idle or with a
+  // transfer both accepted, and in PASS both end with the bus's HREADY, which in the block's data
+  // phase is its own HREADYOUT. This makes the model of the pending slave k-inductive.
+  a_inv_pass_dp :
+  assert property (@(posedge clk) disable iff (!rst_n) blocked || bus_dp_reg == slave_dp_reg);
 
-  // Outside PASS: no address phase reaches the slave, even in the cycle it recovers; its HREADY is
-  // its own HREADYOUT; the bus reads 0; an abandoned write keeps its own data at the slave.
-  a_blocked_no_address :
-  assert property (@(posedge clk) disable iff (!rst_n) !blocked || (!m_hsel && m_htrans == TR_IDLE));
-  a_blocked_hready :
-  assert property (@(posedge clk) disable iff (!rst_n) !blocked || m_hready == m_hreadyout);
+  // Address and control follow the bus in every state; the slave ignores them without HSEL.
+  a_control_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_haddr == s_haddr && m_hwrite == s_hwrite && m_hsize == s_hsize && m_hburst == s_hburst
+      && m_hprot == s_hprot);
+  // Open: the slave sees the bus's HSEL, HTRANS and HREADY, so a transfer the bus accepts is
+  // accepted by the slave in the same cycle.
+  a_open_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !slave_open || (m_hsel == s_hsel && m_htrans == s_htrans && m_hready == s_hready));
+  a_open_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n) !(slave_open && bus_accept) || slave_accept);
+  // Closed (the slave pending outside PASS, and TO_ERR1 and BLK_ERR1): no address phase reaches
+  // the slave, even in the cycle it completes; its HREADY is its own HREADYOUT, so the abandoned
+  // data phase runs on at the slave.
+  a_closed_no_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slave_open || (!m_hsel && m_htrans == TR_IDLE));
+  a_closed_hready :
+  assert property (@(posedge clk) disable iff (!rst_n) slave_open || m_hready == m_hreadyout);
+  // Outside PASS: the bus reads 0; an abandoned write keeps its own data at the slave.
   a_blocked_hrdata :
   assert property (@(posedge clk) disable iff (!rst_n) !blocked || s_hrdata == '0);
   a_blocked_wdata :
   assert property (@(posedge clk) disable iff (!rst_n)
       !blocked || !abandoned_write_now || m_hwdata == abandoned_wdata_now);
-  // A transfer accepted outside PASS is answered with the block's own ERROR, never forwarded.
-  a_blocked_accept_error :
+  // A transfer forwarded outside PASS: PASS next, its data phase with the slave's response.
+  a_forwarded_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(blocked_prev_reg && accept_prev_reg) || (blocked && bus_err_first));
+      !forwarded_prev_reg
+      || (!blocked && s_hreadyout == m_hreadyout && s_hresp == m_hresp && s_hrdata == m_hrdata));
+  // A transfer accepted while the slave is pending: the block's own ERROR next (BLK_ERR1).
+  a_refused_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !refused_prev_reg || (blocked && bus_err_first));
   // The first transfer accepted in PASS after a recovery reaches the slave.
   a_first_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -275,6 +318,10 @@ module zdma_ahb_timeout_chk #(
   a_straight_to_err2 :
   assert property (@(posedge clk) disable iff (!rst_n)
       !straight_to_err2 || (blocked && bus_err_second && dp_len_reg == WAIT_FULL));
+  // The slave's own ERROR is then in its second cycle: the slave is pending in that TO_ERR2, so
+  // a transfer accepted there is refused.
+  a_straight_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !straight_to_err2 || slave_dp_reg);
   // The block's own responses.
   a_resp_to_err1 :
   assert property (@(posedge clk) disable iff (!rst_n) !obs_to_err1 || bus_err_first);
@@ -289,14 +336,18 @@ module zdma_ahb_timeout_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !obs_blocked || (s_hreadyout && s_hresp != RESP_ERROR));
 
-  // Recovery: from TO_ERR2, BLOCKED or BLK_ERR2 with no transfer accepted, PASS in the cycle
-  // after the slave is no longer pending; blocked while it is.
+  // Recovery: from TO_ERR2, BLOCKED or BLK_ERR2 with no transfer accepted, PASS once the slave
+  // is not pending after the cycle; blocked while the abandoned data phase goes on, that is while
+  // the slave is pending on anything but a transfer forwarded in the previous cycle.
   a_recovered_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(leave_ok_prev_reg && !accept_prev_reg && !slave_dp_reg) || !blocked);
+  assert property (@(posedge clk) disable iff (!rst_n) !recovering_prev_reg || !blocked);
   a_pending_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(blocked_prev_reg && slave_dp_reg) || blocked);
+      !(blocked_prev_reg && slave_dp_reg && !forwarded_prev_reg) || blocked);
+  // BLOCKED is entered only while the slave stays pending, and left once it completes, so the
+  // slave is pending in every BLOCKED cycle and no transfer is ever forwarded there.
+  a_inv_blocked_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !obs_blocked || slave_dp_reg);
 
   // Status pins.
   a_flag :
@@ -369,9 +420,19 @@ module zdma_ahb_timeout_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       !rst_prev_reg && state_prev_reg == ST_BLK_ERR2 && state == ST_BLK_ERR1);
 
+  // The two recoveries with a forwarded transfer: the master kept its next transfer through the
+  // block's ERROR, and a retry right after a refusal.
+  c_tr_to_err2_pass_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !rst_prev_reg && state_prev_reg == ST_TO_ERR2 && state == ST_PASS && forwarded_prev_reg);
+  c_tr_blk_err2_pass_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !rst_prev_reg && state_prev_reg == ST_BLK_ERR2 && state == ST_PASS && forwarded_prev_reg);
+
   // Ordinary activity: a normal transfer, a wait just below the limit, a slave ERROR passed on,
-  // a timeout, one straight to TO_ERR2, a recovery, a transfer refused in the cycle the slave
-  // recovers, the first transfer forwarded after a recovery, an abandoned write, status clear.
+  // a timeout, one straight to TO_ERR2, a recovery, a transfer forwarded in TO_ERR2 and one in
+  // BLK_ERR2, a transfer refused in the cycle the slave completes, the first transfer forwarded
+  // in PASS after a recovery, an abandoned write, status clear.
   c_normal_transfer :
   cover property (@(posedge clk) disable iff (!rst_n)
       !blocked && bus_dp_reg && s_hreadyout && s_hresp != RESP_ERROR);
@@ -386,9 +447,13 @@ module zdma_ahb_timeout_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) blocked_prev_reg && !blocked);
   c_straight_to_err2 :
   cover property (@(posedge clk) disable iff (!rst_n) straight_to_err2);
-  c_refused_on_recovery :
+  c_forwarded_to_err2 :
+  cover property (@(posedge clk) disable iff (!rst_n) obs_to_err2 && forwarded_now && slave_accept);
+  c_forwarded_blk_err2 :
   cover property (@(posedge clk) disable iff (!rst_n)
-      blocked && s_hreadyout && bus_accept && !slave_pending_next);
+      obs_blk_err2 && forwarded_now && slave_accept);
+  c_refused_on_completion :
+  cover property (@(posedge clk) disable iff (!rst_n) refused_now && m_hready);
   c_first_forwarded :
   cover property (@(posedge clk) disable iff (!rst_n)
       first_after_recovery && bus_accept && slave_accept);

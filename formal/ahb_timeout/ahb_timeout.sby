@@ -20,7 +20,8 @@ cov_t256_w32 cov t256_w32 cov_t256
 [options]
 prv: mode prove
 kin: mode prove
-# k-induction closes at depth 12 at every corner with the bench's strengthening invariants.
+# k-induction closes at depth 12 at every corner with the strengthening invariants (a_inv_* in
+# the checker, inv_* in the bench), all proven by the pdr tasks.
 kin: depth 12
 cov: mode cover
 # Cover depth TIMEOUT_CYC + 24: every cover needs one timeout at most, then a few blocked cycles.
@@ -28,10 +29,12 @@ cov_t2: depth 26
 cov_t4: depth 28
 cov_t256: depth 280
 
+# Boolector for the covers: at TIMEOUT_CYC 256 the run unrolls some 260 steps before the first
+# timeout cover, and there Yices takes over twice as long.
 [engines]
 prv: abc pdr
 kin: smtbmc yices
-cov: smtbmc yices
+cov: smtbmc boolector
 
 [script]
 read_slang -f corner.f --top zdma_ahb_timeout_fv zdma_ahb_timeout.v zdma_ahb_timeout_chk.sv zdma_ahb_timeout_fv.sv
