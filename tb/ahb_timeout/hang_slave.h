@@ -1,9 +1,11 @@
 // AHB-Lite slave for the timeout block's tests: the project's sparse memory, random wait states,
-// ERROR on chosen addresses, and hangs on chosen addresses for a chosen number of wait cycles or
-// for ever. HREADYOUT is high with no data phase; outputs come from registers only.
+// ERROR on chosen addresses, hangs on chosen addresses or on the next data phases for a chosen
+// number of wait cycles or for ever. HREADYOUT is high with no data phase; outputs come from
+// registers only. Each cycle it reports the address phase it sampled and the data phase it ended.
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <limits>
 #include <random>
 #include <string>
@@ -17,6 +19,20 @@
 namespace zdma_tb {
 
 constexpr uint64_t kHangForever = std::numeric_limits<uint64_t>::max();
+
+// What the slave did at one clock edge: the data phase it ended and the address phase it sampled.
+struct SlaveStep {
+  bool ended = false;
+  uint32_t ended_addr = 0;
+  bool ended_write = false;
+  bool ended_error = false;
+  uint64_t ended_wdata = 0;
+  bool sampled = false;
+  uint32_t addr = 0;
+  bool write = false;
+  uint64_t waits = 0;
+  bool error = false;
+};
 
 class HangSlave {
  public:
@@ -34,6 +50,9 @@ class HangSlave {
   void set_error(uint32_t addr) { errors_.insert(addr); }
   bool is_error(uint32_t addr) const { return errors_.count(addr) != 0; }
   bool is_hang(uint32_t addr) const { return hangs_.count(addr) != 0; }
+  // The next data phases, in turn, whatever their address: wait cycles, then OKAY or ERROR.
+  void plan(uint64_t waits, bool error) { plans_.push_back({waits, error}); }
+  bool planned() const { return !plans_.empty(); }
 
   TmoSlaveIn drive(bool in_reset) {
     TmoSlaveIn out;
@@ -55,14 +74,21 @@ class HangSlave {
   // The slave-side bus of this cycle; steps to the next cycle.
   void observe(uint64_t cycle, bool hsel, uint32_t haddr, unsigned htrans, bool hwrite,
                bool hready, uint64_t hwdata, bool in_reset) {
+    step_ = SlaveStep();
     if (in_reset) {
       dp_active_ = false;
+      plans_.clear();
       return;
     }
     const bool accept = hsel && (htrans & 2u) && hready;
     if (dp_active_) {
       if (resp_.hreadyout) {
         if (!dp_error_ && dp_write_) mem_.write(dp_addr_, hwdata);
+        step_.ended = true;
+        step_.ended_addr = dp_addr_;
+        step_.ended_write = dp_write_;
+        step_.ended_error = dp_error_;
+        step_.ended_wdata = hwdata & mem_.mask();
         if (dp_error_)
           errors_done_++;
         else
@@ -83,7 +109,12 @@ class HangSlave {
       dp_error_ = is_error(haddr);
       error_stage_ = 0;
       auto hang = hangs_.find(haddr);
-      if (hang != hangs_.end()) {
+      if (!plans_.empty()) {
+        waits_left_ = plans_.front().waits;
+        dp_error_ = plans_.front().error;
+        plans_.pop_front();
+        hangs_taken_++;
+      } else if (hang != hangs_.end()) {
         waits_left_ = hang->second;
         hangs_taken_++;
       } else if (max_waits_ > 0 && unit_(rng_) < wait_prob_) {
@@ -92,10 +123,21 @@ class HangSlave {
         waits_left_ = 0;
       }
       accepted_++;
+      sampled_by_addr_[haddr]++;
+      step_.sampled = true;
+      step_.addr = haddr;
+      step_.write = hwrite;
+      step_.waits = waits_left_;
+      step_.error = dp_error_;
     }
   }
 
+  // The slave's own view: it has a data phase in this cycle (the cycle that ends it included).
   bool busy() const { return dp_active_; }
+  const SlaveStep& last_step() const { return step_; }
+  const std::unordered_map<uint32_t, uint64_t>& sampled_by_addr() const {
+    return sampled_by_addr_;
+  }
   uint64_t accepted() const { return accepted_; }
   uint64_t done() const { return done_; }
   uint64_t errors_done() const { return errors_done_; }
@@ -113,8 +155,15 @@ class HangSlave {
   std::uniform_real_distribution<double> unit_{0.0, 1.0};
   double wait_prob_ = 0.0;
   unsigned max_waits_ = 0;
+  struct Plan {
+    uint64_t waits;
+    bool error;
+  };
   std::unordered_map<uint32_t, uint64_t> hangs_;
   std::unordered_set<uint32_t> errors_;
+  std::deque<Plan> plans_;
+  SlaveStep step_;
+  std::unordered_map<uint32_t, uint64_t> sampled_by_addr_;
   TmoSlaveIn resp_;
   bool dp_active_ = false;
   uint32_t dp_addr_ = 0;

@@ -1,5 +1,6 @@
 // Reference model of zdma_ahb_timeout, written from its specification: the response state
-// machine, the wait count, the pending slave, the pass-through and the status pins, cycle by cycle.
+// machine, the wait count, the pending slave, the open rule, the pass-through and the status pins,
+// cycle by cycle.
 #pragma once
 
 #include <cstdint>
@@ -27,22 +28,25 @@ struct TmoSlaveIn {
   uint64_t hrdata = 0;
 };
 
-// What the specification defines of the outputs in a cycle. Fields it leaves open in a state
-// carry a valid flag: address and control to a blocked slave, and its write data after an
-// abandoned read.
+// What the specification defines of the outputs in a cycle, and what it says of a transfer
+// accepted in it. m_haddr and the control follow the bus in every state; the write data is left
+// open only outside PASS after an abandoned read.
 struct TmoOut {
   bool s_hreadyout = true;
   bool s_hresp = false;
   uint64_t s_hrdata = 0;
   bool m_hsel = false;
   unsigned m_htrans = 0;
-  bool address_valid = false;  // m_haddr and control equal the bus's
-  bool wdata_valid = false;    // m_hwdata is known: the bus's in PASS, else the abandoned write's
+  bool wdata_valid = false;  // m_hwdata is known: the bus's in PASS, else the abandoned write's
   uint64_t m_hwdata = 0;
   bool m_hready = true;
   bool blocked = false;
-  bool first_forwarded = false;  // the first transfer accepted in PASS after a recovery
-  bool refused_on_recovery = false;  // accepted outside PASS as the slave ends: ERROR
+  bool open = false;       // the slave sees the bus's HSEL, HTRANS and HREADY
+  bool forwarded = false;  // a transfer accepted in this cycle reaches the slave
+  bool refused = false;    // a transfer accepted in this cycle gets the block's own ERROR
+  bool forwarded_while_blocked = false;  // forwarded from TO_ERR2 or BLK_ERR2
+  bool first_forwarded = false;      // the first transfer to reach the slave after a timeout
+  bool refused_on_recovery = false;  // refused in the cycle the slave ends the abandoned phase
 };
 
 class TimeoutModel {
@@ -55,7 +59,7 @@ class TimeoutModel {
     state_ = kPass;
     wait_ = 0;
     pending_ = false;
-    after_recovery_ = false;
+    since_timeout_ = false;
     abandoned_write_ = false;
     abandoned_wdata_ = 0;
     timed_addr_ = 0;
@@ -73,37 +77,61 @@ class TimeoutModel {
 
   static bool accepted(const TmoBusIn& bus) { return bus.hsel && (bus.htrans & 2u) && bus.hready; }
 
-  // The slave is pending from an address phase it accepts until a cycle with its HREADY high.
+  // The slave is pending from the cycle after an address phase it samples up to and including
+  // the cycle with its HREADY high that ends that data phase.
   static bool pending_next(bool pending, const TmoOut& out) {
     const bool slave_accept = out.m_hsel && (out.m_htrans & 2u);
     return out.m_hready ? slave_accept : pending;
   }
 
+  // The states in which the block's own HREADYOUT is high, so the bus can hand it a transfer.
+  static bool ready_state(State state) {
+    return state == kToErr2 || state == kBlocked || state == kBlkErr2;
+  }
+
   TmoOut outputs(const TmoBusIn& bus, const TmoSlaveIn& slave) const {
     TmoOut out;
     out.blocked = state_ != kPass;
+    // Open in PASS, and in TO_ERR2, BLOCKED and BLK_ERR2 while the slave is not pending; closed,
+    // the slave sees no address phase and its HREADY is its own HREADYOUT, so an abandoned data
+    // phase runs on to its end.
+    out.open = state_ == kPass || (ready_state(state_) && !pending_);
+    if (out.open) {
+      out.m_hsel = bus.hsel;
+      out.m_htrans = bus.htrans;
+      out.m_hready = bus.hready;
+    } else {
+      out.m_hsel = false;
+      out.m_htrans = 0;
+      out.m_hready = slave.hreadyout;
+    }
     if (state_ == kPass) {
       out.s_hreadyout = slave.hreadyout;
       out.s_hresp = slave.hresp;
       out.s_hrdata = slave.hrdata;
-      out.m_hsel = bus.hsel;
-      out.m_htrans = bus.htrans;
-      out.address_valid = true;
       out.wdata_valid = true;
       out.m_hwdata = bus.hwdata;
-      out.m_hready = bus.hready;
-      out.first_forwarded = after_recovery_ && accepted(bus);
-      return out;
+    } else {
+      // The block's own response; an abandoned write keeps its own data at the slave.
+      out.s_hreadyout = !(state_ == kToErr1 || state_ == kBlkErr1);
+      out.s_hresp = state_ != kBlocked;
+      out.s_hrdata = 0;
+      out.wdata_valid = abandoned_write_;
+      out.m_hwdata = abandoned_wdata_;
     }
-    // Outside PASS the slave sees no address phase, its HREADY is its own HREADYOUT, the bus
-    // reads 0, and an abandoned write keeps its data at the slave.
-    out.s_hreadyout = !(state_ == kToErr1 || state_ == kBlkErr1);
-    out.s_hresp = state_ != kBlocked;
-    out.s_hrdata = 0;
-    out.m_hready = slave.hreadyout;
-    out.wdata_valid = abandoned_write_;
-    out.m_hwdata = abandoned_wdata_;
-    out.refused_on_recovery = out.s_hreadyout && accepted(bus) && !pending_next(pending_, out);
+    // A transfer accepted in PASS goes on to the slave; in TO_ERR2, BLOCKED or BLK_ERR2 it does
+    // while the slave is not pending in that very cycle, else the block refuses it.
+    if (accepted(bus)) {
+      if (state_ == kPass) {
+        out.forwarded = true;
+      } else if (ready_state(state_)) {
+        out.forwarded = !pending_;
+        out.refused = pending_;
+        out.forwarded_while_blocked = !pending_;
+        out.refused_on_recovery = pending_ && slave.hreadyout;
+      }
+      out.first_forwarded = out.forwarded && since_timeout_;
+    }
     return out;
   }
 
@@ -139,14 +167,14 @@ class TimeoutModel {
       case kToErr1: next = kToErr2; break;
       case kBlkErr1: next = kBlkErr2; break;
       default:
-        // A transfer accepted here is answered with ERROR even as the slave ends; else PASS in
-        // the cycle after the slave is no longer pending.
+        // TO_ERR2, BLOCKED, BLK_ERR2: a transfer accepted while the slave is pending (the cycle
+        // it completes included) is refused; one accepted while it is not is forwarded and its
+        // data phase runs in PASS. With no transfer, BLOCKED while the slave stays pending after
+        // this cycle, else PASS.
         if (accept)
-          next = kBlkErr1;
-        else if (!pend)
-          next = kPass;
+          next = pending_ ? kBlkErr1 : kPass;
         else
-          next = kBlocked;
+          next = pend ? kBlocked : kPass;
         break;
     }
     if (state_ == kToErr2) {
@@ -163,10 +191,10 @@ class TimeoutModel {
       rec_write_ = bus.hwrite != 0;
       rec_master_ = bus.hmaster;
     }
-    if (next == kPass)
-      after_recovery_ = (state_ != kPass) || (after_recovery_ && !accept);
-    else
-      after_recovery_ = false;
+    if (state_ == kPass && next != kPass)
+      since_timeout_ = true;
+    else if (out.forwarded)
+      since_timeout_ = false;
     wait_ = wait;
     pending_ = pend;
     state_ = next;
@@ -191,7 +219,7 @@ class TimeoutModel {
   State state_;
   unsigned wait_;
   bool pending_;
-  bool after_recovery_;
+  bool since_timeout_;
   bool abandoned_write_;
   uint64_t abandoned_wdata_;
   uint32_t timed_addr_;
