@@ -1,7 +1,8 @@
-// zdma_trace_chk: bound checker of the trace buffer, written from its specification page. It keeps
-// PRE, POST and WINDOW from accepted APB writes (0 at reset) and counts each capture's RAM writes;
-// the bind reaches the trace RAM wrapper's write port by name (u_ram.wr_en, u_ram.wr_data, an
-// entry {mark, delta, sample}); all else comes from the ports. History lives in helper registers.
+// zdma_trace_chk: bound checker of the trace buffer, written from its specification page. APB rules
+// are stated at APB edges (cycles with pclken high); the capture is checked every cycle. It keeps
+// the configuration from accepted writes (0 at reset) and counts each capture's RAM writes; the
+// bind reaches the RAM wrapper's write port by name (u_ram.wr_en, u_ram.wr_data, an entry
+// {mark, delta, sample}); all else comes from the ports. History lives in helper registers.
 module zdma_trace_chk #(
     parameter WIDTH   = 32,
     parameter DEPTH   = 64,
@@ -17,6 +18,7 @@ module zdma_trace_chk #(
     input wire                       s_pwrite,
     input wire [               31:0] s_pwdata,
     input wire [                3:0] s_pstrb,
+    input wire                       pclken,
     input wire [               31:0] s_prdata,
     input wire                       s_pready,
     input wire                       s_pslverr,
@@ -51,10 +53,22 @@ module zdma_trace_chk #(
   localparam [31:0] DEPTH32 = DEPTH;
   // Readout pages of 256 entries, one when DEPTH is 256 or less.
   localparam [31:0] PAGES = (DEPTH > 256) ? DEPTH32 / 32'd256 : 32'd1;
+  // The probe bits of MASK, MATCH and EDGE; the rest read as 0.
+  localparam [31:0] PROBE_BITS = {32{1'b1}} >> (32 - WIDTH);
+  // CTRL's bits.
+  localparam CTRL_ARM = 0;
+  localparam CTRL_DISARM = 1;
+  localparam CTRL_EN_MATCH = 4;
+  localparam CTRL_EN_EDGE = 5;
+  localparam CTRL_EN_EXT = 6;
+  localparam CTRL_COMBINE_AND = 8;
 
-  // ---- APB, from the pins ----
+  // ---- APB, from the pins: a phase is taken at its APB edge, the cycle with pclken high ----
+  wire setup = s_psel && !s_penable;
   wire access = s_psel && s_penable;
-  wire complete = access && s_pready;
+  wire setup_edge = setup && pclken;
+  wire access_edge = access && pclken;
+  wire complete = access_edge && s_pready;
   wire wr_done = complete && s_pwrite;
   wire rd_done = complete && !s_pwrite;
   wire [9:0] word = s_paddr_word;
@@ -64,7 +78,7 @@ module zdma_trace_chk #(
       (word == A_PRE) || (word == A_POST);
   wire is_mapped = is_cfg || (word == A_STATUS) || (word == A_TRIG_POS) || (word == A_WINDOW) ||
       word[9];
-  wire is_disarm = (word == A_CTRL) && s_pwdata[1];
+  wire is_disarm = (word == A_CTRL) && s_pwdata[CTRL_DISARM];
 
   // ---- RAM write port ----
   wire ram_mark = ram_wr_data[ENTRY_W-1];
@@ -72,12 +86,24 @@ module zdma_trace_chk #(
   wire [WIDTH-1:0] ram_sample = ram_wr_data[WIDTH-1:0];
 
   // ---- Helper registers ----
-  // PRE, POST and WINDOW as accepted by the core.
+  // The configuration as accepted by the core.
   reg [31:0] pre_reg;
   reg [31:0] post_reg;
   reg [23:0] window_reg;
-  // An ACCESS cycle with PREADY low came just before; PRDATA of the previous cycle.
-  reg waited_reg;
+  reg [WIDTH-1:0] mask_reg;
+  reg [WIDTH-1:0] match_reg;
+  reg [WIDTH-1:0] edge_reg;
+  reg en_match_reg;
+  reg en_edge_reg;
+  reg en_ext_reg;
+  reg combine_and_reg;
+  // The current ACCESS has passed an ACCESS edge (with PREADY low: the wait state); it was in
+  // ACCESS in the previous cycle.
+  reg acc_edge_seen_reg;
+  reg access_prev_reg;
+  // The previous cycle's pclken and APB outputs, for the hold between APB edges.
+  reg pclken_prev_reg;
+  reg pready_prev_reg;
   reg [31:0] prdata_prev_reg;
   // The capture since the last arm: RAM writes before, of and after the trigger entry.
   reg [CNT_W-1:0] before_reg;
@@ -97,17 +123,32 @@ module zdma_trace_chk #(
   reg [9:0] held_word_reg;
   reg [31:0] held_data_reg;
   reg held_valid_reg;
-  // The current transfer's SETUP cycle was in DONE.
+  // The current transfer's SETUP edge was in DONE, or in ARMED or TRIGGERED.
   reg setup_done_reg;
-  // Not reset: it records the reset itself.
+  reg setup_busy_reg;
+  // For the covers: pclken was low in this transfer's SETUP, in its first ACCESS phase, in a later
+  // ACCESS phase; the trigger entry was written in a held cycle of this ACCESS.
+  reg setup_low_reg;
+  reg acc_first_low_reg;
+  reg acc_later_low_reg;
+  reg trig_held_reg;
+  // Not reset: they record the reset itself, and whether it came in a held ACCESS during a
+  // capture.
   reg rst_prev_reg;
+  reg rst_held_reg;
 
   // The capture's results: STATUS, TRIG_POS and the readout window.
   wire is_result = word == A_STATUS || word == A_TRIG_POS || word[9];
-  // Read data is decided in SETUP: a read with SETUP and completion in DONE shows DONE's values.
+  // Read data is decided at the SETUP edge: a read with its SETUP edge and completion in DONE
+  // shows DONE's values.
   wire rd_in_done = rd_done && state == DONE && setup_done_reg;
-  wire arm_ok = wr_done && !s_pslverr && (word == A_CTRL) && s_pwdata[0] && !s_pwdata[1];
-  wire disarm_ok = wr_done && !s_pslverr && is_disarm;
+  // A write takes effect at its ACCESS edge, once: the one completion of the transfer.
+  wire wr_taken = wr_done && !s_pslverr;
+  wire arm_ok = wr_taken && (word == A_CTRL) && s_pwdata[CTRL_ARM] && !s_pwdata[CTRL_DISARM];
+  wire disarm_ok = wr_taken && is_disarm;
+  // The first ACCESS phase: up to and including the first ACCESS edge.
+  wire first_access = access && !acc_edge_seen_reg;
+  wire between_edges = !rst_prev_reg && !pclken_prev_reg;
   wire first_cycle = (state == ARMED) && (state_prev_reg != ARMED);
   wire changed = probe != last_sample_reg;
   wire [CNT_W-1:0] kept_before =
@@ -131,14 +172,33 @@ module zdma_trace_chk #(
   wire [31:0] after32 = {{(32 - CNT_W) {1'b0}}, after_reg};
   wire [31:0] kept_total = before32 + 32'd1 + cap_post_reg;
 
+  // Configuration read back: MASK, MATCH or EDGE by address; PRE, POST or WINDOW by address.
+  wire [WIDTH-1:0] trig_cfg = (word == A_MASK) ? mask_reg : ((word == A_MATCH) ? match_reg :
+      edge_reg);
+  wire [31:0] range_cfg = (word == A_PRE) ? pre_reg : ((word == A_POST) ? post_reg :
+      {8'd0, window_reg});
+  wire is_trig_cfg = (word == A_MASK) || (word == A_MATCH) || (word == A_EDGE);
+  wire is_range_cfg = (word == A_PRE) || (word == A_POST) || (word == A_WINDOW);
+
   always @(posedge clk) begin
     rst_prev_reg    <= !rst_n;
+    rst_held_reg    <= !rst_n && access && !pclken && busy;
+    pclken_prev_reg <= pclken;
+    pready_prev_reg <= s_pready;
     prdata_prev_reg <= s_prdata;
     if (!rst_n) begin
       pre_reg            <= 32'd0;
       post_reg           <= 32'd0;
       window_reg         <= 24'd0;
-      waited_reg         <= 1'b0;
+      mask_reg           <= {WIDTH{1'b0}};
+      match_reg          <= {WIDTH{1'b0}};
+      edge_reg           <= {WIDTH{1'b0}};
+      en_match_reg       <= 1'b0;
+      en_edge_reg        <= 1'b0;
+      en_ext_reg         <= 1'b0;
+      combine_and_reg    <= 1'b0;
+      acc_edge_seen_reg  <= 1'b0;
+      access_prev_reg    <= 1'b0;
       before_reg         <= {CNT_W{1'b0}};
       marks_reg          <= {CNT_W{1'b0}};
       after_reg          <= {CNT_W{1'b0}};
@@ -154,16 +214,48 @@ module zdma_trace_chk #(
       held_data_reg      <= 32'd0;
       held_valid_reg     <= 1'b0;
       setup_done_reg     <= 1'b0;
+      setup_busy_reg     <= 1'b0;
+      setup_low_reg      <= 1'b0;
+      acc_first_low_reg  <= 1'b0;
+      acc_later_low_reg  <= 1'b0;
+      trig_held_reg      <= 1'b0;
     end else begin
-      if (s_psel && !s_penable) setup_done_reg <= state == DONE;
-      waited_reg         <= access && !s_pready;
+      if (setup_edge) begin
+        setup_done_reg <= state == DONE;
+        setup_busy_reg <= busy;
+      end
+      access_prev_reg <= access;
+      if (!access) begin
+        acc_edge_seen_reg <= 1'b0;
+        acc_first_low_reg <= 1'b0;
+        acc_later_low_reg <= 1'b0;
+        trig_held_reg     <= 1'b0;
+      end else begin
+        if (pclken) acc_edge_seen_reg <= 1'b1;
+        if (!pclken && !acc_edge_seen_reg) acc_first_low_reg <= 1'b1;
+        if (!pclken && acc_edge_seen_reg) acc_later_low_reg <= 1'b1;
+        if (!pclken && ram_wr_en && ram_mark) trig_held_reg <= 1'b1;
+      end
+      if (complete || !s_psel) setup_low_reg <= 1'b0;
+      else if (setup && !pclken) setup_low_reg <= 1'b1;
       state_prev_reg     <= state;
       arm_ok_prev_reg    <= arm_ok;
       disarm_ok_prev_reg <= disarm_ok;
       mark_prev_reg      <= ram_wr_en && ram_mark;
-      if (wr_done && !s_pslverr && word == A_PRE) pre_reg <= s_pwdata;
-      if (wr_done && !s_pslverr && word == A_POST) post_reg <= s_pwdata;
-      if (wr_done && !s_pslverr && word == A_WINDOW) window_reg <= s_pwdata[23:0];
+      if (wr_taken && word == A_PRE) pre_reg <= s_pwdata;
+      if (wr_taken && word == A_POST) post_reg <= s_pwdata;
+      if (wr_taken && word == A_WINDOW) window_reg <= s_pwdata[23:0];
+      if (wr_taken && word == A_MASK) mask_reg <= s_pwdata[WIDTH-1:0];
+      if (wr_taken && word == A_MATCH) match_reg <= s_pwdata[WIDTH-1:0];
+      if (wr_taken && word == A_EDGE) edge_reg <= s_pwdata[WIDTH-1:0];
+      // A CTRL write taken in IDLE or DONE writes the enables; a disarm during a capture leaves
+      // them.
+      if (wr_taken && word == A_CTRL && !busy) begin
+        en_match_reg    <= s_pwdata[CTRL_EN_MATCH];
+        en_edge_reg     <= s_pwdata[CTRL_EN_EDGE];
+        en_ext_reg      <= s_pwdata[CTRL_EN_EXT];
+        combine_and_reg <= s_pwdata[CTRL_COMBINE_AND];
+      end
       if (ram_wr_en) begin
         last_sample_reg <= ram_sample;
         gap_reg         <= GAP_ONE;
@@ -192,39 +284,61 @@ module zdma_trace_chk #(
     end
   end
 
-  // ---- APB4 slave: PREADY and PSLVERR are looked at in ACCESS only ----
-  // A readout read waits exactly one cycle: PREADY low in its first ACCESS cycle, high in the next.
+  // ---- APB4 slave at APB edges: PREADY and PSLVERR count at the ACCESS edge only ----
+  // A readout read has one APB wait state: PREADY low through its first ACCESS phase, up to and
+  // including the first ACCESS edge, and high after that edge.
   a_readout_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) !(access && readout && !waited_reg) ||
-      !s_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) !(first_access && readout) || !s_pready);
   a_readout_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) !(access && waited_reg) || s_pready);
-  // PREADY is low only in the first ACCESS cycle of a readout read.
+  assert property (@(posedge clk) disable iff (!rst_n) !(access && acc_edge_seen_reg) || s_pready);
+  // PREADY is low nowhere else: not in SETUP, not when idle, not in any other ACCESS.
   a_pready_low_readout :
-  assert property (@(posedge clk) disable iff (!rst_n) s_pready ||
-      (access && readout && !waited_reg));
-  // PRDATA is stable over both ACCESS cycles of a readout read.
+  assert property (@(posedge clk) disable iff (!rst_n) s_pready || (first_access && readout));
+  // PRDATA is stable through ACCESS of a read, over every held cycle and both phases.
   a_prdata_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !(access && waited_reg) ||
+  assert property (@(posedge clk) disable iff (!rst_n) !(access && access_prev_reg && !s_pwrite) ||
       s_prdata == prdata_prev_reg);
-  // PSLVERR only in ACCESS and never on a read; a read outside the map returns 0.
+  // Between APB edges the slave's registers hold: PREADY and PRDATA keep the previous cycle's
+  // value after a cycle with pclken low (a reset acts in any cycle).
+  a_pready_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !between_edges ||
+      s_pready == pready_prev_reg);
+  a_prdata_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !between_edges ||
+      s_prdata == prdata_prev_reg);
+  // PSLVERR only in ACCESS; its value at the ACCESS edge is the answer, never an error on a read;
+  // a read outside the map returns 0.
   a_pslverr_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) !s_pslverr || access);
   a_read_no_error :
   assert property (@(posedge clk) disable iff (!rst_n) !rd_done || !s_pslverr);
   a_unmapped_read_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !rd_done || is_mapped || s_prdata == 32'd0);
-  // Refused writes: read-only, outside the map, partial strobe, a PRE/POST pair that does not fit,
-  // a WINDOW past the last page, configuration while a capture runs; every other write is taken.
+  // Refused writes, at the ACCESS edge: read-only, outside the map, partial strobe, a PRE/POST pair
+  // that does not fit, a WINDOW past the last page (decided at SETUP from values that cannot change
+  // before the ACCESS edge), configuration while a capture runs at the ACCESS edge; every other
+  // write is taken.
   a_write_refused :
   assert property (@(posedge clk) disable iff (!rst_n) !wr_done || s_pslverr == must_refuse);
+  // The configuration reads back as taken, once per transfer at its ACCESS edge, 0 from reset.
+  a_read_ctrl :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_done && word == A_CTRL) ||
+      (!s_prdata[CTRL_ARM] && !s_prdata[CTRL_DISARM] && s_prdata[CTRL_EN_MATCH] == en_match_reg &&
+      s_prdata[CTRL_EN_EDGE] == en_edge_reg && s_prdata[CTRL_EN_EXT] == en_ext_reg &&
+      s_prdata[CTRL_COMBINE_AND] == combine_and_reg));
+  a_read_trigger_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_done && is_trig_cfg) ||
+      ((s_prdata & ~PROBE_BITS) == 32'd0 && s_prdata[WIDTH-1:0] == trig_cfg));
+  a_read_range_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_done && is_range_cfg) ||
+      s_prdata == range_cfg);
   // The capture's results are stable in DONE: a read of the same address returns what the last
   // one did.
   a_read_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(rd_in_done && held_valid_reg && word == held_word_reg) || s_prdata == held_data_reg);
 
-  // ---- State machine ----
+  // ---- State machine, every clk cycle ----
   a_idle_next :
   assert property (@(posedge clk) disable iff (!rst_n) rst_prev_reg || state_prev_reg != IDLE ||
       state == IDLE || state == ARMED);
@@ -237,7 +351,9 @@ module zdma_trace_chk #(
   a_done_next :
   assert property (@(posedge clk) disable iff (!rst_n) rst_prev_reg || state_prev_reg != DONE ||
       state != TRIGGERED);
-  // ARMED is entered exactly on an accepted arm, IDLE from another state exactly on a disarm.
+  // ARMED is entered exactly in the cycle after the ACCESS edge of an accepted arm, IDLE from
+  // another state exactly after that of an accepted disarm: never between edges, never twice in
+  // one transfer.
   a_arm_enters :
   assert property (@(posedge clk) disable iff (!rst_n) rst_prev_reg ||
       (state == ARMED && state_prev_reg != ARMED) == arm_ok_prev_reg);
@@ -248,8 +364,11 @@ module zdma_trace_chk #(
   a_trigger_enters :
   assert property (@(posedge clk) disable iff (!rst_n) rst_prev_reg || disarm_ok_prev_reg ||
       (state == TRIGGERED && state_prev_reg == ARMED) == mark_prev_reg);
+  // Reset acts at every clk edge, whatever pclken does: IDLE, PREADY high.
   a_reset_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !rst_prev_reg || state == IDLE);
+  a_reset_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_prev_reg || s_pready);
 
   // ---- RAM writes: store-on-change ----
   a_no_write_idle_done :
@@ -340,6 +459,23 @@ module zdma_trace_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) wr_done && s_pslverr);
   c_disarm_while_busy :
   cover property (@(posedge clk) disable iff (!rst_n) wr_done && !s_pslverr && busy);
+  // Phases held over several cycles: an arm with pclken low in SETUP and in ACCESS; a readout
+  // read with pclken low in SETUP and in both ACCESS phases.
+  c_held_arm :
+  cover property (@(posedge clk) disable iff (!rst_n) arm_ok && setup_low_reg && acc_first_low_reg);
+  c_held_readout :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_done && readout && setup_low_reg &&
+      acc_first_low_reg && acc_later_low_reg);
+  // A capture triggers in a held ACCESS cycle and reaches DONE before that ACCESS ends.
+  c_done_in_held_access :
+  cover property (@(posedge clk) disable iff (!rst_n) access && trig_held_reg && state == DONE);
+  // Configuration set up during a capture and taken, as the capture ended before the ACCESS edge.
+  c_cfg_taken_after_busy_setup :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_taken && is_cfg && !is_disarm &&
+      setup_busy_reg);
+  // A reset in a held ACCESS cycle during a capture.
+  c_reset_between_edges :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_prev_reg && rst_held_reg);
 endmodule
 
 bind zdma_trace zdma_trace_chk #(
@@ -356,6 +492,7 @@ bind zdma_trace zdma_trace_chk #(
     .s_pwrite    (s_pwrite),
     .s_pwdata    (s_pwdata),
     .s_pstrb     (s_pstrb),
+    .pclken      (pclken),
     .s_prdata    (s_prdata),
     .s_pready    (s_pready),
     .s_pslverr   (s_pslverr),

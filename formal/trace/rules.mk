@@ -2,7 +2,7 @@
 # anything but every assertion proven and every cover reached in every task.
 FORMAL_TARGETS += formal-trace
 FORMAL_JOBS ?= 2
-FORMAL_TRACE_TASKS := prv_d4 prv_d8 cov_d4 cov_d8
+FORMAL_TRACE_TASKS := prv_d4 prv_d8 prv_d8_read_stable prv_d8_readout_mark cov_d4 cov_d8
 .PHONY: formal-trace
 formal-trace:
 	python3 formal/chan/run_sby.py formal-trace formal/trace/trace.sby \
