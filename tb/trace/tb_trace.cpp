@@ -1,6 +1,7 @@
 // Unit tests of zdma_trace with its bound checker, against the reference model of trace_model.h:
-// the state is compared every cycle, every APB response with the model's, and after DONE the
-// whole trace is read out over APB and compared entry by entry, with STATUS and TRIG_POS.
+// the state and the APB outputs are compared every cycle, every APB response with the model's,
+// and after DONE the whole trace is read out over APB and compared entry by entry, with STATUS
+// and TRIG_POS. The APB master steps at APB edges, pclken high once every K cycles or at random.
 #include <cstdint>
 #include <cstdio>
 #include <functional>
@@ -49,9 +50,28 @@ class Bench {
 
   std::mt19937_64& rng() { return rng_; }
   const TraceModel& model() const { return model_; }
+  ApbMaster& apb() { return apb_; }
   uint64_t now() const { return cycle_; }
   unsigned errors() const { return errors_; }
   bool watchdog() const { return watchdog_; }
+  unsigned dut_state() const { return dut_->state; }
+  // Stimulus timing that assumes an APB transfer of a few cycles scales with the APB edges'
+  // spacing (1 with pclken high in every cycle).
+  uint64_t slow() const { return apb_.max_gap(); }
+  // The cycle of the last completed transfer's ACCESS edge, and the DUT's state there and at its
+  // SETUP edge (with that edge's cycle).
+  uint64_t completed_at() const { return completed_at_; }
+  unsigned state_at_setup() const { return state_at_setup_; }
+  uint64_t setup_at() const { return setup_at_; }
+  unsigned state_at_access() const { return state_at_access_; }
+  // Arms answered OKAY, and entries into ARMED seen on the state pins: equal when each arm is
+  // taken exactly once.
+  uint64_t armed_entries() const { return armed_entries_; }
+  void check_arm_count(const std::string& what) {
+    check(arms_ok_ == armed_entries_, what + ": " + std::to_string(arms_ok_) +
+                                          " arms answered OKAY, ARMED entered " +
+                                          std::to_string(armed_entries_) + " times");
+  }
 
   // Probe and ext_trig of each cycle come from the stimulus, called once per cycle.
   std::function<void(uint64_t, uint32_t&, bool&)> stimulus = [](uint64_t, uint32_t&, bool&) {};
@@ -64,11 +84,20 @@ class Bench {
     }
   }
 
+  // Reset with the master idle.
   void reset(unsigned cycles) {
     rst_n_ = false;
     apb_.abandon();
     for (unsigned index = 0; index < cycles; ++index) tick();
     rst_n_ = true;
+  }
+  // Reset from the next cycle on, with the pins as the master drives them: a transfer in flight
+  // is dropped at the first reset edge, as the bridge drops PSEL at once.
+  void reset_in_flight(unsigned cycles) {
+    rst_n_ = false;
+    for (unsigned index = 0; index < cycles; ++index) tick();
+    rst_n_ = true;
+    done_ = true;
   }
 
   void tick() {
@@ -79,10 +108,12 @@ class Bench {
     }
     stimulus(cycle_, probe_, ext_);
     probe_ &= kWidthMask;
+    const bool pclken = apb_.pclken();
     const ApbPins pins = apb_.pins();
     dut_->rst_n = rst_n_;
     dut_->probe = probe_;
     dut_->ext_trig = ext_;
+    dut_->pclken = pclken;
     dut_->s_psel = pins.psel;
     dut_->s_penable = pins.penable;
     dut_->s_paddr = pins.paddr;
@@ -91,52 +122,94 @@ class Bench {
     dut_->s_pstrb = pins.pstrb;
     dut_->s_pprot = pins.pprot;
     dut_->eval();
-    Access acc;
+    ApbCycle in;
+    in.pclken = pclken;
+    in.psel = pins.psel;
+    in.penable = pins.penable;
+    in.paddr = pins.paddr;
+    in.pwrite = pins.pwrite;
+    in.pwdata = pins.pwdata;
+    in.pstrb = pins.pstrb;
     if (rst_n_ && model_valid_) {
       check(dut_->state == model_.state(), "state " + std::to_string(dut_->state) +
                                                ", model " + std::to_string(model_.state()));
       const ApbRequest& req = apb_.request();
+      // The slave's outputs in every cycle (Register details, APB timing).
+      const ApbExpect want = model_.expect_apb(in);
+      check(bool(dut_->s_pready) == want.pready,
+            "PREADY " + std::to_string(dut_->s_pready) + ", model " + std::to_string(want.pready) +
+                (pins.psel ? " during " + describe(req) : std::string(" outside a transfer")));
+      if (want.pslverr_fixed && !want.completes)
+        check(!dut_->s_pslverr, "PSLVERR outside the ACCESS edge of a transfer's answer");
+      if (want.prdata_fixed && dut_->s_prdata != want.prdata) {
+        char text[160];
+        std::snprintf(text, sizeof text, "PRDATA 0x%08x in ACCESS of %s, model 0x%08x",
+                      unsigned(dut_->s_prdata), describe(req).c_str(), want.prdata);
+        check(false, text);
+      }
       Access probe_acc;
       probe_acc.write = req.write;
       probe_acc.addr = req.addr;
       probe_acc.wdata = req.data;
       probe_acc.strb = req.strb;
-      // Read data is decided in SETUP (Register details, APB timing); the busy check of a write
-      // in ACCESS.
-      if (apb_.phase() == ApbMaster::kSetup) setup_resp_ = model_.respond(probe_acc);
-      if (apb_.phase() == ApbMaster::kAccess && dut_->s_pready) {
-        acc = probe_acc;
-        acc.valid = true;
-        const Response want = model_.respond(acc);
-        last_.pslverr = dut_->s_pslverr;
-        last_.rdata = dut_->s_prdata;
-        last_.waits = apb_.waits();
-        check(last_.pslverr == want.pslverr,
-              "PSLVERR " + std::to_string(last_.pslverr) + " on " + describe(req) + ", model " +
-                  std::to_string(want.pslverr));
+      // The master's own view: read data is decided at the SETUP edge, the answer taken at the
+      // ACCESS edge with PREADY high.
+      if (pclken && apb_.phase() == ApbMaster::kSetup) {
+        setup_resp_ = model_.respond(probe_acc);
+        state_at_setup_ = dut_->state;
+        setup_at_ = cycle_;
+      }
+      if (pclken && apb_.phase() == ApbMaster::kAccess && dut_->s_pready) {
+        check(want.completes, "transfer completes at an edge where the model's does not");
+        state_at_access_ = dut_->state;
+        const bool pslverr = dut_->s_pslverr;
+        check(pslverr == want.pslverr, "PSLVERR " + std::to_string(pslverr) + " on " +
+                                           describe(req) + ", model " +
+                                           std::to_string(want.pslverr));
         if (!req.write) {
           char text[160];
-          std::snprintf(text, sizeof text, "PRDATA 0x%08x on %s, model 0x%08x", last_.rdata,
-                        describe(req).c_str(), setup_resp_.rdata);
-          check(last_.rdata == setup_resp_.rdata, text);
+          std::snprintf(text, sizeof text, "PRDATA 0x%08x on %s, model 0x%08x",
+                        unsigned(dut_->s_prdata), describe(req).c_str(), setup_resp_.rdata);
+          check(dut_->s_prdata == setup_resp_.rdata, text);
         }
         const bool entry = req.addr >= kEntryBase;
         if (!req.write && entry)
-          check(last_.waits == 1, "readout read with " + std::to_string(last_.waits) +
-                                      " wait states (one expected)");
+          check(apb_.waits() == 1, "readout read with " + std::to_string(apb_.waits()) +
+                                       " wait states (one expected)");
+        if (req.write && (req.addr & 0xffcu) == kCtrl && (req.data & kArm) &&
+            !(req.data & kDisarm) && !pslverr)
+          ++arms_ok_;
       }
-      if (apb_.phase() == ApbMaster::kAccess && !dut_->s_pready && apb_.waits() >= kWaitLimit)
+      if (pclken && apb_.phase() == ApbMaster::kAccess && !dut_->s_pready &&
+          apb_.waits() >= kWaitLimit)
         check(false, "APB transfer waits past the limit");
     }
     const bool pready = dut_->s_pready;
+    const bool pslverr = dut_->s_pslverr;
+    const uint32_t prdata = dut_->s_prdata;
+    const unsigned state_before = dut_->state;
     // The inputs settle a time step before the edge, so that assertions sample them.
     context_->timeInc(1);
     dut_->clk = 1;
     dut_->eval();
+    // The state register after this edge: an entry into ARMED out of reset.
+    if (rst_n_ && model_valid_ && dut_->state == kArmed && state_before != kArmed)
+      ++armed_entries_;
     context_->timeInc(1);
-    model_.step(rst_n_, probe_, ext_, acc);
+    model_.step_apb(rst_n_, probe_, ext_, in);
     if (!rst_n_) model_valid_ = true;
-    if (rst_n_) done_ = apb_.edge(pready) || done_;
+    if (rst_n_) {
+      if (apb_.edge(pready, pslverr, prdata)) {
+        const ApbResult& res = apb_.result();
+        last_.pslverr = res.pslverr;
+        last_.rdata = res.prdata;
+        last_.waits = res.waits;
+        done_ = true;
+        completed_at_ = cycle_;
+      }
+    } else {
+      apb_.reset_edge();
+    }
     dut_->clk = 0;
     dut_->eval();
     context_->timeInc(1);
@@ -152,10 +225,14 @@ class Bench {
     while (!done_ && !watchdog_) tick();
     return last_;
   }
-  // Starts a transfer and returns at once.
+  // Starts a transfer and returns at once; finish() runs it to its end.
   void begin(const ApbRequest& req) {
     apb_.start(req);
     done_ = false;
+  }
+  Result finish() {
+    while (!done_ && !watchdog_) tick();
+    return last_;
   }
   Result write(uint32_t addr, uint32_t data, unsigned strb = 0xF) {
     ApbRequest req;
@@ -169,6 +246,13 @@ class Bench {
     ApbRequest req;
     req.addr = addr;
     return transfer(req);
+  }
+  static ApbRequest write_req(uint32_t addr, uint32_t data) {
+    ApbRequest req;
+    req.write = true;
+    req.addr = addr;
+    req.data = data;
+    return req;
   }
 
   void idle(uint64_t cycles) {
@@ -219,7 +303,8 @@ class Bench {
     // trigger entry (Register details).
     if (model_.pre_stores() <= model_.pre() && !model_.overflow() && model_.trig_stamp() < 0xffff) {
       uint32_t sum = 0;
-      for (unsigned index = 0; index <= model_.trig_index(); ++index) sum += kept[index].delta;
+      for (unsigned index = 0; index <= model_.trig_index() && index < kept.size(); ++index)
+        sum += kept[index].delta;
       check(sum == (pos.rdata >> 16), what + ": stamp is not the sum of the deltas");
     }
     // The model's own window rules, so that a model fault cannot hide one in the design.
@@ -255,6 +340,10 @@ class Bench {
   Result last_;
   Response setup_resp_;
   unsigned errors_ = 0;
+  uint64_t completed_at_ = 0;
+  unsigned state_at_setup_ = 0, state_at_access_ = 0;
+  uint64_t setup_at_ = 0;
+  uint64_t arms_ok_ = 0, armed_entries_ = 0;
 };
 
 // A probe that changes some bits with probability 1/period each cycle.
@@ -378,7 +467,7 @@ static void scenario_window(Bench& bench) {
                                {1, kDepth - 2}, {kDepth / 2, kDepth / 2 - 1}};
   for (const auto& pair : pairs) {
     for (unsigned late = 0; late < 2; ++late) {
-      const uint64_t at = bench.now() + (late ? 6 * kDepth + 100 : 12);
+      const uint64_t at = bench.now() + (late ? 6 * kDepth + 100 * bench.slow() : 12);
       bench.stimulus = [&bench, at](uint64_t cycle, uint32_t& probe, bool& ext) {
         if (bench.rng()() % 2 == 0) probe ^= uint32_t(bench.rng()()) | 1u;
         ext = cycle >= at;
@@ -452,13 +541,13 @@ static void scenario_disarm(Bench& bench) {
     bench.read(kEntryBase + 8 * index + 4);
   }
   // A long POST and a slow probe keep the capture in TRIGGERED.
-  const uint64_t at = bench.now() + 60;
+  const uint64_t at = bench.now() + 60 * bench.slow();
   bench.stimulus = [&bench, at](uint64_t cycle, uint32_t& probe, bool& ext) {
     if (bench.rng()() % 40 == 0) probe ^= 1u;
     ext = cycle == at;
   };
   bench.configure(kEnExt | kArm, 0, 0, 0, 1, kDepth - 2);
-  bench.check(bench.wait_state(kTriggered, 400), "no TRIGGERED before the disarm");
+  bench.check(bench.wait_state(kTriggered, 400 * bench.slow()), "no TRIGGERED before the disarm");
   bench.idle(20);
   bench.check(!bench.write(kCtrl, kDisarm).pslverr, "disarm in TRIGGERED refused");
   bench.check(bench.wait_state(kIdle, 3), "disarm in TRIGGERED: not IDLE");
@@ -540,13 +629,13 @@ static void scenario_pslverr(Bench& bench) {
 // full capture.
 static void scenario_reset(Bench& bench) {
   for (unsigned where = 0; where < 4; ++where) {
-    const uint64_t at = bench.now() + 50;
+    const uint64_t at = bench.now() + 50 * bench.slow();
     bench.stimulus = [&bench, at](uint64_t cycle, uint32_t& probe, bool& ext) {
       if (bench.rng()() % 3 == 0) probe ^= uint32_t(bench.rng()());
       ext = cycle == at;
     };
     bench.configure(kEnExt | kArm, 0, 0, 0, 3, kDepth - 5);
-    if (where == 1) bench.wait_state(kTriggered, 200);
+    if (where == 1) bench.wait_state(kTriggered, 200 * bench.slow());
     if (where == 2) {
       bench.stimulus = random_probe(bench, 1);
       bench.wait_state(kDone, 5000);
@@ -600,21 +689,423 @@ static void scenario_random(Bench& bench) {
   }
 }
 
+// A probe that holds before cycle from, then counts up by one every cycle from base, and holds
+// again after cycle until.
+struct Ramp {
+  uint64_t from = ~0ull;
+  uint64_t until = ~0ull;
+  uint32_t base = 0;
+  uint32_t hold = 0;
+};
+static std::function<void(uint64_t, uint32_t&, bool&)> ramp_probe(std::shared_ptr<Ramp> ramp) {
+  return [ramp](uint64_t cycle, uint32_t& probe, bool& ext) {
+    ext = false;
+    if (cycle < ramp->from) {
+      probe = ramp->hold;
+      return;
+    }
+    const uint64_t at = cycle < ramp->until ? cycle : ramp->until;
+    probe = ramp->base + uint32_t(at - ramp->from);
+  };
+}
+
+// STATUS (DONE), TRIG_POS and the entries read out against values worked out from the page by
+// hand; each entry's delta is given as its true cycle count. The bench compares every read with
+// the model as well.
+static void expect_capture(Bench& bench, const std::string& what, const std::vector<Entry>& want,
+                           unsigned trig, uint32_t stamp) {
+  const uint32_t delta_max = (1u << kDeltaW) - 1u;
+  bool overflow = false;
+  for (const Entry& entry : want) overflow = overflow || entry.delta > delta_max;
+  const uint32_t status = bench.read(kStatus).rdata;
+  const uint32_t want_status = kDone | (overflow ? 1u << 4 : 0u) | (uint32_t(want.size()) << 16);
+  char text[160];
+  std::snprintf(text, sizeof text, "%s: STATUS 0x%08x, expected 0x%08x", what.c_str(), status,
+                want_status);
+  bench.check(status == want_status, text);
+  const uint32_t pos = bench.read(kTrigPos).rdata;
+  std::snprintf(text, sizeof text, "%s: TRIG_POS 0x%08x, expected 0x%08x", what.c_str(), pos,
+                trig | (stamp << 16));
+  bench.check(pos == (trig | (stamp << 16)), text);
+  for (unsigned index = 0; index <= want.size() && index < kDepth; ++index) {
+    const uint32_t lo = bench.read(kEntryBase + 8 * index).rdata;
+    const uint32_t hi = bench.read(kEntryBase + 8 * index + 4).rdata;
+    uint32_t want_lo = 0, want_hi = 0;
+    if (index < want.size()) {
+      want_lo = want[index].sample & kWidthMask;
+      want_hi = (want[index].delta > delta_max ? delta_max : want[index].delta) |
+                (want[index].mark ? 1u << 31 : 0u);
+    }
+    std::snprintf(text, sizeof text, "%s: entry %u reads 0x%08x 0x%08x, expected 0x%08x 0x%08x",
+                  what.c_str(), index, lo, hi, want_lo, want_hi);
+    bench.check(lo == want_lo && hi == want_hi, text);
+  }
+}
+
+// A capture that triggers and finishes while a transfer's phases are held, pclken high once
+// every K cycles (K at least 4): each write is taken once, at its ACCESS edge, with the busy
+// check of that edge. Every transfer here starts straight after an APB edge e, so its SETUP edge
+// is e + K and its ACCESS edge e + 2K.
+static void scenario_held(Bench& bench) {
+  const uint64_t k = bench.apb().period();
+  if (bench.apb().random_pclken() || k < 4) {
+    bench.check(false, "held: needs pclken high once every K cycles, K at least 4");
+    return;
+  }
+  const uint32_t v = 0x40;
+  auto ramp = std::make_shared<Ramp>();
+  ramp->hold = 0x10;
+  bench.stimulus = ramp_probe(ramp);
+  bench.check(!bench.write(kPost, 0).pslverr, "POST 0 refused");
+  bench.check(!bench.write(kPre, 4).pslverr, "PRE 4 refused");
+  bench.check(!bench.write(kPost, 1).pslverr, "POST 1 refused");
+  bench.check(!bench.write(kMask, kWidthMask).pslverr, "MASK refused");
+  bench.check(!bench.write(kMatch, v).pslverr, "MATCH refused");
+
+  // A: arm with CTRL 0x11, the probe stepping by one every cycle and reaching v two cycles after
+  // the first armed cycle, the cycle after the arm's ACCESS edge: trigger there, the POST entry
+  // in the next cycle, DONE from the one after.
+  uint64_t edge = bench.completed_at();
+  uint64_t first = edge + 2 * k + 1;
+  ramp->from = edge + 1;
+  ramp->base = v - 2 - uint32_t(first - ramp->from);
+  bench.begin(Bench::write_req(kCtrl, kArm | kEnMatch));
+  Result res = bench.finish();
+  bench.check(!res.pslverr, "A: arm answered PSLVERR");
+  bench.check(bench.completed_at() + 1 == first, "A: arm's ACCESS edge not 2K cycles on");
+  bench.check(bench.state_at_access() == kIdle, "A: not IDLE at the arm's ACCESS edge");
+  for (unsigned offset = 0; offset <= 5; ++offset) {
+    const unsigned want = offset < 3 ? kArmed : offset == 3 ? kTriggered : kDone;
+    bench.check(bench.dut_state() == want, "A: state " + std::to_string(bench.dut_state()) +
+                                               " in armed cycle " + std::to_string(offset) +
+                                               ", expected " + std::to_string(want));
+    bench.tick();
+  }
+  expect_capture(bench, "A", {{v - 2, 0, false}, {v - 1, 1, false}, {v, 1, true}, {v + 1, 1, false}},
+                 2, 2);
+  bench.readout("A: arm held over K cycles per phase");
+  bench.check_arm_count("A");
+
+  // B: arm again from DONE, then at once a MATCH write: its SETUP edge finds the capture ARMED,
+  // and in its held ACCESS the capture triggers (first ACCESS cycle) and finishes, so its ACCESS
+  // edge finds DONE and takes it.
+  edge = bench.completed_at();
+  bench.check(bench.now() == edge + 1, "B: not straight after an APB edge");
+  first = edge + 2 * k + 1;
+  const uint64_t trig_b = first + k;
+  ramp->from = edge + 1;
+  ramp->base = v - uint32_t(trig_b - ramp->from);
+  bench.begin(Bench::write_req(kCtrl, kArm | kEnMatch));
+  res = bench.finish();
+  bench.check(!res.pslverr, "B: arm from DONE answered PSLVERR");
+  const uint32_t other = 0x5a & kWidthMask;
+  bench.begin(Bench::write_req(kMatch, other));
+  res = bench.finish();
+  bench.check(!res.pslverr, "B: MATCH write whose ACCESS edge finds DONE answered PSLVERR");
+  bench.check(bench.state_at_setup() == kArmed, "B: not ARMED at the MATCH write's SETUP edge");
+  bench.check(bench.state_at_access() == kDone, "B: not DONE at the MATCH write's ACCESS edge");
+  bench.check(bench.read(kMatch).rdata == other, "B: MATCH not taken");
+  // PRE 4 of the entries stepping by one, the trigger entry, the POST entry.
+  std::vector<Entry> want_b;
+  for (uint32_t back = 4; back >= 1; --back) want_b.push_back({v - back, 1, false});
+  if (k == 4) want_b[0].delta = 0;
+  want_b.push_back({v, 1, true});
+  want_b.push_back({v + 1, 1, false});
+  expect_capture(bench, "B", want_b, 4, uint32_t(k));
+  bench.readout("B: capture within a held ACCESS");
+  bench.check_arm_count("B");
+
+  // D: arm, then at once a second arm: its SETUP edge finds TRIGGERED, its ACCESS edge DONE, so
+  // it is taken there, once, and a new capture starts after it.
+  bench.check(!bench.write(kMatch, v).pslverr, "D: MATCH refused in DONE");
+  edge = bench.completed_at();
+  first = edge + 2 * k + 1;
+  const uint64_t trig_d = edge + 3 * k - 1;
+  const uint64_t first2 = edge + 4 * k + 1;
+  ramp->from = edge + 1;
+  ramp->base = v - uint32_t(trig_d - ramp->from);
+  ramp->until = first2 - 1;
+  const uint32_t held = ramp->base + uint32_t(ramp->until - ramp->from);
+  bench.begin(Bench::write_req(kCtrl, kArm | kEnMatch));
+  res = bench.finish();
+  bench.check(!res.pslverr, "D: first arm answered PSLVERR");
+  bench.begin(Bench::write_req(kCtrl, kArm | kEnMatch));
+  res = bench.finish();
+  bench.check(!res.pslverr, "D: arm whose ACCESS edge finds DONE answered PSLVERR");
+  bench.check(bench.state_at_setup() == kTriggered, "D: not TRIGGERED at the second arm's SETUP");
+  bench.check(bench.state_at_access() == kDone, "D: not DONE at the second arm's ACCESS edge");
+  bench.check(bench.now() == first2 && bench.dut_state() == kArmed, "D: second arm not taken");
+  bench.check_arm_count("D");
+  // The new capture: the probe holds, then v (the trigger) and v + 1 (the POST entry).
+  auto ramp2 = std::make_shared<Ramp>();
+  ramp2->hold = held;
+  ramp2->from = first2 + 20;
+  ramp2->base = v;
+  bench.stimulus = ramp_probe(ramp2);
+  bench.check(bench.wait_state(kDone, 40), "D: second capture did not end");
+  expect_capture(bench, "D", {{held, 0, false}, {v, 20, true}, {v + 1, 1, false}}, 1, 20);
+  bench.readout("D: arm taken at an ACCESS edge in DONE");
+
+  // C: the arm as an APB slave that acts in every ACCESS cycle would see it: the probe reaches
+  // v two cycles after that slave's first armed cycle (the one after the first ACCESS cycle),
+  // steps once more and holds. Taken at the ACCESS edge, the capture starts after that and sees
+  // no match until the probe returns to v.
+  edge = bench.completed_at();
+  first = edge + 2 * k + 1;
+  const uint64_t early = edge + k + 2;
+  auto ramp3 = std::make_shared<Ramp>();
+  ramp3->hold = held;
+  ramp3->from = early;
+  ramp3->base = v - 2;
+  ramp3->until = early + 3;
+  bench.stimulus = ramp_probe(ramp3);
+  bench.begin(Bench::write_req(kCtrl, kArm | kEnMatch));
+  res = bench.finish();
+  bench.check(!res.pslverr, "C: arm answered PSLVERR");
+  bench.idle(30);
+  bench.check(bench.dut_state() == kArmed, "C: not ARMED with no match since the ACCESS edge");
+  const uint32_t status = bench.read(kStatus).rdata;
+  bench.check(status == (kArmed | (1u << 16)), "C: STATUS not ARMED with one entry");
+  const uint32_t pos = bench.read(kTrigPos).rdata;
+  bench.check(pos == uint32_t((bench.setup_at() - first) << 16),
+              "C: TRIG_POS not the running count from the first armed cycle");
+  auto ramp4 = std::make_shared<Ramp>();
+  ramp4->hold = v + 1;
+  ramp4->from = bench.now() + 10;
+  ramp4->base = v;
+  bench.stimulus = ramp_probe(ramp4);
+  const uint64_t trig_c = ramp4->from;
+  bench.check(bench.wait_state(kDone, 40), "C: capture did not end");
+  expect_capture(bench, "C", {{v + 1, 0, false}, {v, uint32_t(trig_c - first), true},
+                              {v + 1, 1, false}},
+                 1, uint32_t(trig_c - first));
+  bench.readout("C: arm taken at its ACCESS edge only");
+  bench.check_arm_count("C");
+}
+
+// Reset between APB edges and at one, in each phase of a transfer and during a capture, with the
+// master's pins as they were: the transfer is dropped and nothing it carried takes effect, every
+// register reads 0, PREADY is high; each followed by a capture.
+static void scenario_reset_edge(Bench& bench) {
+  if (bench.apb().max_gap() < 2) {
+    bench.check(false, "reset_edge: needs cycles with pclken low");
+    return;
+  }
+  struct Case {
+    const char* what;
+    bool transfer;
+    bool write;
+    uint32_t addr;
+    uint32_t data;
+    ApbMaster::Phase phase;
+    unsigned waits;
+    bool at_edge;
+    unsigned cycles;
+    uint32_t arm;  // 0, kArm: ARMED, kArm | kEnExt: TRIGGERED
+  };
+  const uint32_t entry = kEntryBase + 8;
+  const Case cases[] = {
+      {"arm, ACCESS between edges", true, true, kCtrl, kArm | kEnMatch, ApbMaster::kAccess, 0,
+       false, 1, 0},
+      {"arm, at its ACCESS edge", true, true, kCtrl, kArm | kEnMatch, ApbMaster::kAccess, 0, true,
+       1, 0},
+      {"PRE write, SETUP between edges", true, true, kPre, 3, ApbMaster::kSetup, 0, false, 1, 0},
+      {"WINDOW write, ACCESS edge, two cycles", true, true, kWindow, 0, ApbMaster::kAccess, 0,
+       true, 2, 0},
+      {"ENTRY read, SETUP between edges", true, false, entry, 0, ApbMaster::kSetup, 0, false, 1,
+       0},
+      {"ENTRY read, at its SETUP edge", true, false, entry, 0, ApbMaster::kSetup, 0, true, 1, 0},
+      {"ENTRY read, wait state between edges", true, false, entry, 0, ApbMaster::kAccess, 0, false,
+       1, 0},
+      {"ENTRY read, at its wait state's edge", true, false, entry + 4, 0, ApbMaster::kAccess, 0,
+       true, 1, 0},
+      {"ENTRY read, second ACCESS between edges", true, false, entry + 4, 0, ApbMaster::kAccess, 1,
+       false, 1, 0},
+      {"disarm in ARMED, ACCESS between edges", true, true, kCtrl, kDisarm, ApbMaster::kAccess, 0,
+       false, 1, kArm},
+      {"ARMED, between edges, three cycles", false, false, 0, 0, ApbMaster::kIdlePhase, 0, false, 3,
+       kArm},
+      {"TRIGGERED, MASK write, ACCESS between edges", true, true, kMask, 1, ApbMaster::kAccess, 0,
+       false, 1, kArm | kEnExt},
+  };
+  for (const Case& item : cases) {
+    const std::string what = item.what;
+    // Configuration that a reset must clear; ext held high and a constant probe keep a capture
+    // TRIGGERED (POST not reached), ext low keeps it ARMED.
+    const bool ext_high = item.arm & kEnExt;
+    bench.stimulus = [ext_high](uint64_t, uint32_t& probe, bool& ext) {
+      probe = 0x3;
+      ext = ext_high;
+    };
+    // A disarm takes the capture of the case before from DONE to IDLE.
+    bench.configure(kEnExt | (item.arm ? item.arm : kDisarm), 0x3, 0x1, 0x2, 2, 3);
+    bench.check(!bench.write(kWindow, 0).pslverr, what + ": WINDOW refused");
+    if (item.arm) bench.idle(4);
+    const unsigned want_state = item.arm == 0 ? kIdle : ext_high ? kTriggered : kArmed;
+    bench.check(bench.dut_state() == want_state, what + ": not in the state planned");
+    if (item.transfer) {
+      ApbRequest req;
+      req.write = item.write;
+      req.addr = item.addr;
+      req.data = item.data;
+      bench.begin(req);
+    }
+    // Run to the planned cycle: the phase on the pins, pclken high or low, the waits so far. A
+    // random pclken may hold a phase for one cycle only: then the transfer is made again.
+    bool found = false;
+    for (unsigned index = 0; index < 400 && !found; ++index) {
+      ApbMaster& apb = bench.apb();
+      found = apb.phase() == item.phase && apb.pclken() == item.at_edge &&
+              (!item.transfer || apb.waits() == item.waits);
+      if (found) break;
+      bench.tick();
+      if (item.transfer && !apb.busy()) {
+        ApbRequest req;
+        req.write = item.write;
+        req.addr = item.addr;
+        req.data = item.data;
+        // An arm that was taken is undone first, so that the next one finds the state planned.
+        if (item.write && item.addr == kCtrl && (item.data & kArm))
+          bench.check(!bench.write(kCtrl, kDisarm).pslverr, what + ": disarm refused");
+        bench.begin(req);
+      }
+    }
+    bench.check(found, what + ": the planned cycle never came");
+    bench.reset_in_flight(item.cycles);
+    bench.check(bench.model().state() == kIdle, what + ": model not IDLE after reset");
+    bench.tick();
+    bench.check(bench.dut_state() == kIdle, what + ": not IDLE after reset");
+    // Every register 0 after reset (Register details), each read compared with the model too.
+    const uint32_t regs[] = {kCtrl, kMask, kMatch, kEdge, kPre, kPost, kStatus, kTrigPos, kWindow};
+    for (uint32_t addr : regs)
+      bench.check(bench.read(addr).rdata == 0, what + ": register not 0 after reset");
+    bench.stimulus = random_probe(bench, 2);
+    capture(bench, "after reset: " + what, kEnMatch, 0x1, 0x1, 0, 4, 3, 10000);
+  }
+  bench.check_arm_count("reset between APB edges");
+}
+
+// Every write takes effect once, at its ACCESS edge: random writes to every writable register,
+// each read back and compared with the values taken (worked out here from the page) as well as
+// with the model; arms from IDLE and from DONE whose captures end within the next transfer's
+// held phases, each entering ARMED exactly once.
+static void scenario_once(Bench& bench) {
+  const uint32_t pages = kDepth > 256 ? kDepth / 256 : 1;
+  // The values taken so far; every register 0 after reset.
+  uint32_t ctrl = 0, mask = 0, match = 0, edge = 0, pre = 0, post = 0, window = 0;
+  bool armed_now = false;
+  for (unsigned round = 0; round < 60; ++round) {
+    const unsigned pick = unsigned(bench.rng()() % 10);
+    bench.stimulus = random_probe(bench, 2);
+    if (pick < 7) {
+      // One register write in IDLE or DONE.
+      static const uint32_t kAddrs[] = {kMask, kMatch, kEdge, kPre, kPost, kWindow, kCtrl};
+      const uint32_t addr = kAddrs[pick];
+      uint32_t value = uint32_t(bench.rng()());
+      if (addr == kPre || addr == kPost) value = uint32_t(bench.rng()() % (kDepth + 2));
+      if (addr == kWindow) value = uint32_t(bench.rng()() % (pages + 1));
+      if (addr == kCtrl) value &= kCtrlCfgBits;
+      bool fits = true;
+      if (addr == kPre) fits = value <= kDepth - 2 && post <= kDepth - 1 - value;
+      if (addr == kPost) fits = value <= kDepth - 1 - pre;
+      if (addr == kWindow) fits = value < pages;
+      const Result res = bench.write(addr, value);
+      bench.check(res.pslverr == !fits, "write answer not as the page's rules give");
+      if (!res.pslverr) {
+        switch (addr) {
+          case kMask: mask = value & kWidthMask; break;
+          case kMatch: match = value & kWidthMask; break;
+          case kEdge: edge = value & kWidthMask; break;
+          case kPre: pre = value; break;
+          case kPost: post = value; break;
+          case kWindow: window = value; break;
+          default: ctrl = value & kCtrlCfgBits; break;
+        }
+      }
+      const uint32_t want = addr == kMask ? mask : addr == kMatch ? match : addr == kEdge ? edge
+                          : addr == kPre ? pre : addr == kPost ? post : addr == kWindow ? window
+                                                                                         : ctrl;
+      bench.check(bench.read(addr).rdata == want, "read-back not the value taken");
+    } else if (pick < 9) {
+      // Arm from IDLE or DONE with ext high: the trigger in the second armed cycle, DONE two
+      // cycles later when POST is 0; at once a write of WINDOW, whose phases span that capture.
+      if (post != 0) {
+        bench.check(!bench.write(kPost, 0).pslverr, "POST 0 refused");
+        post = 0;
+      }
+      bench.stimulus = [](uint64_t, uint32_t& probe, bool& ext) {
+        probe = 0x1;
+        ext = true;
+      };
+      const uint64_t before = bench.armed_entries();
+      const Result res = bench.write(kCtrl, kArm | kEnExt);
+      bench.check(!res.pslverr, "arm refused in IDLE or DONE");
+      ctrl = kEnExt;
+      bench.begin(Bench::write_req(kWindow, 0));
+      bench.check(!bench.finish().pslverr, "WINDOW 0 refused");
+      window = 0;
+      bench.check(bench.wait_state(kDone, 20), "capture with ext held did not end");
+      bench.check(bench.armed_entries() == before + 1, "one arm entered ARMED " +
+                                                           std::to_string(bench.armed_entries() -
+                                                                          before) +
+                                                           " times");
+      armed_now = true;
+    } else {
+      bench.read(kStatus);
+      bench.read(kTrigPos);
+    }
+    bench.check_arm_count("round " + std::to_string(round));
+  }
+  // The last capture's entries, each compared with the model.
+  if (armed_now)
+    for (unsigned index = 0; index < kDepth; ++index) {
+      bench.read(kEntryBase + 8 * index);
+      bench.read(kEntryBase + 8 * index + 4);
+    }
+  const uint32_t regs[] = {kCtrl, kMask, kMatch, kEdge, kPre, kPost, kWindow};
+  const uint32_t wants[] = {ctrl, mask, match, edge, pre, post, window};
+  for (unsigned index = 0; index < 7; ++index)
+    bench.check(bench.read(regs[index]).rdata == wants[index], "final read-back");
+}
+
 int main(int argc, char** argv) {
+  // Line-buffered, so that the log keeps every message up to a crash.
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   // Verilator's own +arguments may come anywhere.
   std::vector<std::string> args;
   for (int index = 1; index < argc; ++index)
     if (argv[index][0] != '+') args.push_back(argv[index]);
-  if (args.size() < 3) {
-    std::printf("usage: %s <scenario> <seed> <test name>\n", argv[0]);
+  if (args.size() < 3 || args.size() > 4) {
+    std::printf("usage: %s <scenario> <seed> <test name> [pclken=K|pclken=random]\n", argv[0]);
     return 2;
   }
   const std::string scenario = args[0];
   const uint64_t seed = std::stoull(args[1]);
   const std::string name = args[2];
   Bench bench(seed, argc, argv);
-  std::printf("%s: WIDTH %u DEPTH %u DELTA_W %u, scenario %s, seed %llu\n", name.c_str(), kWidth,
-              kDepth, kDeltaW, scenario.c_str(), (unsigned long long)seed);
+  // pclken: high in every cycle unless the test gives K or a random pattern.
+  std::string pclken_text = "1";
+  if (args.size() == 4) {
+    const std::string arg = args[3];
+    if (arg.rfind("pclken=", 0) != 0) {
+      std::printf("unknown argument %s\n", arg.c_str());
+      return 2;
+    }
+    pclken_text = arg.substr(7);
+    if (pclken_text == "random") {
+      bench.apb().set_random();
+    } else {
+      const unsigned period = unsigned(std::stoul(pclken_text));
+      if (period < 1) {
+        std::printf("pclken period must be 1 or more\n");
+        return 2;
+      }
+      bench.apb().set_period(period);
+    }
+  }
+  std::printf("%s: WIDTH %u DEPTH %u DELTA_W %u, scenario %s, seed %llu, pclken %s\n",
+              name.c_str(), kWidth, kDepth, kDeltaW, scenario.c_str(), (unsigned long long)seed,
+              pclken_text.c_str());
   bench.reset(3);
   if (scenario == "match") scenario_match(bench);
   else if (scenario == "edge") scenario_edge(bench);
@@ -628,8 +1119,12 @@ int main(int argc, char** argv) {
   else if (scenario == "pslverr") scenario_pslverr(bench);
   else if (scenario == "reset") scenario_reset(bench);
   else if (scenario == "random") scenario_random(bench);
+  else if (scenario == "held") scenario_held(bench);
+  else if (scenario == "reset_edge") scenario_reset_edge(bench);
+  else if (scenario == "once") scenario_once(bench);
   else bench.check(false, "unknown scenario " + scenario);
   bench.idle(4);
+  bench.check_arm_count("end of test");
   std::printf("%llu cycles, %u errors\n", (unsigned long long)bench.now(), bench.errors());
   if (bench.errors() || bench.watchdog() || Verilated::gotError()) {
     std::printf("FAIL %s\n", name.c_str());

@@ -1,8 +1,9 @@
 // Reference model of zdma_trace, written from its specification page (Registers, Register
 // details, States): the register file and its PSLVERR rules, the trigger, store-on-change with
 // delta and mark, the ring of PRE + 1 entries, POST entries after the trigger, STATUS, TRIG_POS,
-// WINDOW and the readout order. It is stepped once per clock edge with the cycle's inputs and the
-// APB access completing in it; read data is what respond() gives in the read's SETUP cycle.
+// WINDOW and the readout order. step() takes one clock edge with the cycle's inputs and the APB
+// access completing in it (read data is what respond() gives at the read's SETUP edge);
+// step_apb() takes the APB pins and pclken instead and follows the slave's APB edges itself.
 #pragma once
 #include <cstdint>
 #include <vector>
@@ -37,6 +38,30 @@ struct Access {
 struct Response {
   bool pslverr = false;
   uint32_t rdata = 0;
+};
+
+// The APB slave's inputs in one cycle, with pclken (Ports; Register details, APB timing).
+struct ApbCycle {
+  bool pclken = true;
+  bool psel = false;
+  bool penable = false;
+  uint32_t paddr = 0;
+  bool pwrite = false;
+  uint32_t pwdata = 0;
+  unsigned pstrb = 0;
+};
+
+// The slave's outputs as the page fixes them in one cycle: PREADY always; PSLVERR low outside
+// ACCESS and the transfer's answer at the ACCESS edge that completes it; PRDATA through the
+// ACCESS of a read.
+struct ApbExpect {
+  bool pready = true;
+  bool pslverr_fixed = false;
+  bool pslverr = false;
+  bool prdata_fixed = false;
+  uint32_t prdata = 0;
+  bool completes = false;  // the ACCESS edge with PREADY high: the transfer's answer and effect
+  bool setup_edge = false;
 };
 
 class TraceModel {
@@ -77,12 +102,74 @@ class TraceModel {
     return resp;
   }
 
+  // The slave's outputs in a cycle with these APB inputs, before the clock edge. PREADY is a
+  // register: low from an ENTRY read's SETUP edge up to and including its first ACCESS edge.
+  ApbExpect expect_apb(const ApbCycle& in) const {
+    ApbExpect want;
+    want.pready = !apb_wait_;
+    const bool access = in.psel && in.penable;
+    want.setup_edge = in.pclken && in.psel && !in.penable;
+    if (!access) {
+      want.pslverr_fixed = true;
+      return want;
+    }
+    if (!apb_active_) return want;
+    if (!apb_req_.write) {
+      want.prdata_fixed = true;
+      want.prdata = apb_rdata_;
+    }
+    if (in.pclken && want.pready) {
+      want.completes = true;
+      want.pslverr_fixed = true;
+      want.pslverr = apb_req_.write && !(apb_setup_ok_ && access_allowed(apb_req_));
+    }
+    return want;
+  }
+
+  // One clock edge with the APB pins: the slave steps only at APB edges, the capture every cycle,
+  // reset at every edge.
+  void step_apb(bool rst_n, uint32_t probe, bool ext_trig, const ApbCycle& in) {
+    if (!rst_n) {
+      reset();
+      return;
+    }
+    const ApbExpect want = expect_apb(in);
+    Access acc;
+    if (want.completes) {
+      acc = apb_req_;
+      acc.valid = true;
+      // The address and PRE/POST checks were decided at the SETUP edge.
+      if (acc.write && !apb_setup_ok_) acc.valid = false;
+      apb_active_ = false;
+    } else if (in.pclken && apb_active_ && in.psel && in.penable) {
+      // The first ACCESS edge of an ENTRY read: its one wait state.
+      apb_wait_ = false;
+    }
+    if (want.setup_edge) {
+      apb_req_ = Access();
+      apb_req_.write = in.pwrite;
+      apb_req_.addr = in.paddr & 0xfffu;
+      apb_req_.wdata = in.pwdata;
+      apb_req_.strb = in.pstrb;
+      // Read data as the registers and entries stand in this cycle, before its capture write.
+      apb_rdata_ = in.pwrite ? 0u : read_value(apb_req_.addr & 0xffcu);
+      apb_setup_ok_ = !in.pwrite || setup_allowed(apb_req_);
+      apb_wait_ = !in.pwrite && (apb_req_.addr & 0xffcu) >= kEntryBase;
+      apb_active_ = true;
+    }
+    step(rst_n, probe, ext_trig, acc);
+  }
+
   // One clock edge with this cycle's inputs.
   void step(bool rst_n, uint32_t probe, bool ext_trig, const Access& acc) {
     if (!rst_n) {
       reset();
       return;
     }
+    // The busy check and the enables' write see the state of the ACCESS edge's cycle, before
+    // this cycle's capture step moves it.
+    const bool write_taken = acc.valid && acc.write && write_allowed(acc);
+    const bool busy_before = busy();
     probe &= width_mask_;
     // Capture of this cycle.
     if (state_ == kArmed || state_ == kTriggered) {
@@ -110,7 +197,7 @@ class TraceModel {
     }
     prev_probe_ = probe;
     // Register writes take effect at the edge that ends their ACCESS.
-    if (acc.valid && acc.write && write_allowed(acc)) apply_write(acc);
+    if (write_taken) apply_write(acc, busy_before);
   }
 
  private:
@@ -126,6 +213,11 @@ class TraceModel {
     trig_index_ = 0;
     stores_ = pre_stores_ = 0;
     first_cycle_ = false;
+    apb_active_ = false;
+    apb_wait_ = false;
+    apb_setup_ok_ = false;
+    apb_rdata_ = 0;
+    apb_req_ = Access();
   }
 
   bool trigger(uint32_t probe, bool ext) const {
@@ -167,23 +259,32 @@ class TraceModel {
   uint32_t pages() const { return depth_ > 256 ? depth_ / 256 : 1; }
 
   bool write_allowed(const Access& acc) const {
+    return setup_allowed(acc) && access_allowed(acc);
+  }
+  // The checks decided at the SETUP edge: strobe, address, WINDOW's page, the PRE/POST fit.
+  bool setup_allowed(const Access& acc) const {
     const uint32_t addr = acc.addr & 0xffcu;
     if (acc.strb != 0xF) return false;
     // WINDOW is the readout page, not capture configuration: taken in every state.
     if (addr == kWindow) return acc.wdata < pages();
     if (!is_cfg(addr)) return false;
-    // Only a CTRL write with disarm is taken while a capture runs.
-    if (busy()) return addr == kCtrl && (acc.wdata & kDisarm);
     if (addr == kPre) return acc.wdata <= depth_ - 2 && post_ <= depth_ - 1 - acc.wdata;
     if (addr == kPost) return acc.wdata <= depth_ - 1 - pre_;
     return true;
   }
+  // The busy check, decided at the ACCESS edge: only a CTRL write with disarm is taken while a
+  // capture runs.
+  bool access_allowed(const Access& acc) const {
+    const uint32_t addr = acc.addr & 0xffcu;
+    if (addr == kWindow || !busy()) return true;
+    return addr == kCtrl && (acc.wdata & kDisarm);
+  }
 
-  void apply_write(const Access& acc) {
+  void apply_write(const Access& acc, bool was_busy) {
     switch (acc.addr & 0xffcu) {
       case kCtrl:
         // The enables are written in IDLE and DONE only; disarm wins over arm.
-        if (!busy()) ctrl_cfg_ = acc.wdata & kCtrlCfgBits;
+        if (!was_busy) ctrl_cfg_ = acc.wdata & kCtrlCfgBits;
         if (acc.wdata & kDisarm) state_ = kIdle;
         else if (acc.wdata & kArm) arm();
         break;
@@ -247,6 +348,10 @@ class TraceModel {
   uint32_t last_sample_ = 0, prev_probe_ = 0;
   uint64_t stores_ = 0, pre_stores_ = 0;
   bool first_cycle_ = false;
+  // The APB slave between its SETUP edge and the ACCESS edge that completes the transfer.
+  bool apb_active_ = false, apb_wait_ = false, apb_setup_ok_ = false;
+  uint32_t apb_rdata_ = 0;
+  Access apb_req_;
 };
 
 }  // namespace trace_tb

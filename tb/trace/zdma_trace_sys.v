@@ -109,6 +109,8 @@ module zdma_trace_sys #(
       .s_pwdata (s_pwdata),
       .s_pstrb  (s_pstrb),
       .s_pprot  (s_pprot),
+      // The test's APB master steps every cycle.
+      .pclken   (1'b1),
       .s_prdata (s_prdata),
       .s_pready (s_pready),
       .s_pslverr(s_pslverr),
