@@ -40,3 +40,19 @@ TB_TRACE_BINS += $(TB_TRACE_DIR)/sys_planted/Vzdma_trace_sys
 
 .PHONY: tb-trace
 tb-trace: $(TB_TRACE_BINS)
+
+# System test with the bridge: zdma_apb_bridge at its defaults with the trace buffer at its
+# defaults on its first APB slave and stubs on the others, both checkers bound, through the test
+# wrapper.
+TB_TRACE_BRIDGE_DEPS := tb/trace/zdma_trace_bridge_sys.v tb/trace/trace_bridge_tb.cpp \
+  tb/trace/trace_model.h tb/apb_bridge/bridge_model.h rtl/zdma_apb_bridge.v rtl/zdma_apb_bridge.f \
+  rtl/zdma_defs.vh rtl/zdma_trace.v rtl/zdma_trace_ram.v rtl/zdma_trace.f \
+  sva/zdma_apb_bridge_chk.sv sva/zdma_trace_chk.sv tb/coverage_dump.h tb/trace/rules.mk
+$(TB_TRACE_DIR)/bridge/Vzdma_trace_bridge_sys: $(TB_TRACE_BRIDGE_DEPS)
+	@mkdir -p $(TB_TRACE_DIR)
+	$(VERILATOR) $(VL_TB_FLAGS) --top-module zdma_trace_bridge_sys --Mdir $(@D) \
+	  -o Vzdma_trace_bridge_sys -f rtl/zdma_apb_bridge.f -f rtl/zdma_trace.f \
+	  sva/zdma_apb_bridge_chk.sv sva/zdma_trace_chk.sv tb/trace/zdma_trace_bridge_sys.v \
+	  tb/trace/trace_bridge_tb.cpp >$(@D).log 2>&1 || (tail -n 40 $(@D).log; exit 1)
+TEST_BINS += $(TB_TRACE_DIR)/bridge/Vzdma_trace_bridge_sys
+TB_TRACE_BINS += $(TB_TRACE_DIR)/bridge/Vzdma_trace_bridge_sys
