@@ -182,4 +182,6 @@ produced it: :doc:`results_formal_arb`, :doc:`results_formal_eqy`, :doc:`results
 439 s, formal-top 662 s, formal-ahb-timeout 580 s, formal-apb-bridge 15 s, formal-cg-ctl 17 s,
 formal-trace 215 s). The scatter-gather fetcher's bench came after that run: ``make formal-sg``
 alone took 43 minutes with ``FORMAL_JOBS=2`` (:doc:`results_formal_sg`). ``make formal-ci`` in
-``.ci/run``, with the fetcher's subset ``formal-sg-ci`` (97 s of it): 9 minutes.
+``.ci/run``, with the fetcher's subset ``formal-sg-ci`` (97 s of it): 9 minutes. The timeout monitor's and
+the trace buffer's benches changed after these runs; :doc:`results_formal_ahb_timeout` and
+:doc:`results_formal_trace` give the runs of their benches as they stand.
