@@ -20,7 +20,13 @@ Runs, from the repository root on clones of the tree:
 - ``make pnr-zdma_cg_ctl PNR_CORES=2`` on the clock-gating controller with the reset term in its
   gate enable, twice (in the work tree and on a clone of the tree), the same figures both times;
   the controller's earlier layout, without the term, gave setup/hold 7.679/0.588 ns slow and
-  11.896/0.019 ns fast with 143 cells.
+  11.896/0.019 ns fast with 143 cells;
+- ``make pnr-zdma_ahb_timeout PNR_CORES=2`` and ``make pnr-zdma_trace PNR_CORES=2`` on a clone of
+  the tree with the timeout monitor's forwarding of a transfer once the slave is no longer
+  pending, and the trace buffer's ``pclken`` input. Their earlier layouts gave setup/hold
+  4.615/0.679 ns slow and 6.706/0.038 ns fast with 935 cells (zdma_ahb_timeout, reproduced to the
+  last digit on a clone of the tree before these changes) and 2.711/0.693 ns slow and
+  6.809/0.029 ns fast with 12096 cells (zdma_trace).
 
 Constraints
 -----------
@@ -45,10 +51,10 @@ zdma_arb         4.466   0.665   6.643  0.061  0     172    1313    2432
 zdma_hang_mon    8.158   0.656   11.970 0.047  0     486    4024    6277
 zdma_chan        3.323   0.670   6.895  0.017  0     4209   41172   82373
 zdma_top         2.055   0.639   11.226 0.040  0     17528  168115  340319
-zdma_ahb_timeout 4.615   0.679   6.706  0.038  0     935    9205    9774
+zdma_ahb_timeout 4.931   0.659   6.758  0.038  0     989    9285    9774
 zdma_apb_bridge  2.580   0.658   6.046  0.034  0     1266   10704   19399
 zdma_cg_ctl      5.122   0.645   6.834  0.043  0     145    1166    2432
-zdma_trace       2.711   0.693   6.809  0.029  0     12096  159006  337130
+zdma_trace       3.064   0.669   6.414  0.018  0     12095  157766  336597
 zdma_sg          4.284   0.649   6.572  0.033  0     2445   18928   23543
 ================ ======= ======= ====== ====== ===== ====== ======= =======
 
@@ -66,7 +72,7 @@ Critical paths at the slow corner:
   from the ``word_count`` pins through the range adders any more: the slack at the top rose from
   0.913 ns (the previous release's layout, validation from the pins) to 2.055 ns.
 - zdma_ahb_timeout: the write-data feed-through ``s_hwdata`` to ``m_hwdata`` (8 ns for the logic,
-  4.6 left).
+  4.9 left).
 - zdma_apb_bridge: ``m_pslverr`` to ``s_hresp``, the AHB response decoded from the APB slave's as
   specified.
 - zdma_cg_ctl: ``rst_n`` to the ``gate_en`` pin, the reset term of the gate's enable, a
