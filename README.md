@@ -24,8 +24,11 @@ Companion cores, each with its own file list, specification page, tests, formal 
 settings:
 
 - `zdma_ahb_timeout`: sits in front of one AHB-Lite slave, passes it through with no added cycle,
-  ends a data phase held for TIMEOUT_CYC cycles with ERROR and blocks the slave until it recovers;
-  debug capture of the timed-out transfer on pins.
+  ends a data phase held for TIMEOUT_CYC cycles with ERROR and blocks the slave until it completes
+  the abandoned transfer; from the next cycle a transfer reaches the slave again with no added
+  cycle, also one that a master kept on the bus through the ERROR or retried at once (`make test`,
+  `make formal-ahb-timeout`); debug capture of the timed-out transfer on pins
+  (`make pnr-zdma_ahb_timeout`: routed, 0 DRC, setup and hold met at both corners at 50 MHz).
 - `zdma_apb_bridge`: AHB-Lite slave to APB4 master for NAPB (1 to 16) I/O modules on an address
   map, with byte strobes, PPROT, PSLVERR and an APB clock enable.
 - `zdma_cg_ctl`: glitch-free clock-gating controller with wake-on-request; its `cg_en` drives
@@ -35,7 +38,10 @@ settings:
   `make pnr-zdma_cg_ctl`: routed, 0 DRC, setup and hold met at both corners at 50 MHz).
 - `zdma_trace`: trigger-and-capture trace buffer for the handshake signals: mask/match, edge and
   external triggers, a pre- and post-trigger window, store-on-change entries with cycle counts in a
-  RAM behind a wrapper, configuration and readout through an APB4 slave.
+  RAM behind a wrapper, configuration and readout through an APB4 slave that steps at its
+  master's clock enable `pclken`, so behind `zdma_apb_bridge` each transfer is taken once at any
+  `pclken` pattern (`make test` runs the pair at `pclken` once every 1, 2, 4 and 8 cycles and at
+  random; `make pnr-zdma_trace`: routed, 0 DRC, setup and hold met at both corners at 50 MHz).
 - `zdma_sg`: scatter-gather descriptor fetcher in front of one `zdma_chan` (section below).
 
 The specification is in `doc/` (reStructuredText), starting at `doc/index.rst`; the results of
