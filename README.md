@@ -62,8 +62,8 @@ each target as run are in `doc/results_*.rst`, and the known issues in `doc/know
 
 ## Build and test
 
-Needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc, Yices and Bitwuzla,
-eqy, Verible, Python 3, g++ and GNU make on PATH. The test command, which CI runs through
+Needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with abc, Yices, Bitwuzla and
+Boolector, eqy, Verible, Python 3, g++ and GNU make on PATH. The test command, which CI runs through
 `.ci/run`:
 
     make lint test elab coverage formal-ci mutants
