@@ -1223,8 +1223,10 @@ bool make_knobs(const std::string& scenario, Knobs& knobs) {
     knobs.min_forwarded_blk_err2 = 1;
     knobs.min_retry_ok = 1;
     knobs.cycles = 40000 + 100 * limit;
-  } else if (scenario == "keep_through_error") {
-    knobs.directed = Directed::kKeep;
+  } else if (scenario == "keep_through_error" || scenario == "retry_at_once") {
+    // The two directed masters share their episodes; each has its own minimum of its own kind.
+    const bool keep = scenario == "keep_through_error";
+    knobs.directed = keep ? Directed::kKeep : Directed::kRetry;
     knobs.max_waits = 0;
     knobs.wait_prob = 0.0;
     knobs.other_prob = 0.0;
@@ -1234,23 +1236,15 @@ bool make_knobs(const std::string& scenario, Knobs& knobs) {
     knobs.min_refused_on_recovery = 1;
     knobs.min_forwarded_to_err2 = 1;
     knobs.min_forwarded_blk_err2 = 1;
-    knobs.min_abandoned_writes = 1;
-    knobs.end_states = {TimeoutModel::kToErr1, TimeoutModel::kToErr2, TimeoutModel::kBlocked,
-                        TimeoutModel::kBlkErr1, TimeoutModel::kBlkErr2};
-  } else if (scenario == "retry_at_once") {
-    knobs.directed = Directed::kRetry;
-    knobs.max_waits = 0;
-    knobs.wait_prob = 0.0;
-    knobs.other_prob = 0.0;
-    knobs.cycles = 1000000;
-    knobs.min_ok = 50;
-    knobs.min_direct_to_err2 = 1;
-    knobs.min_refused_on_recovery = 1;
-    knobs.min_forwarded_to_err2 = 1;
-    knobs.min_forwarded_blk_err2 = 1;
-    knobs.min_retry_ok = 10;
-    knobs.end_states = {TimeoutModel::kToErr1, TimeoutModel::kToErr2, TimeoutModel::kBlkErr1,
-                        TimeoutModel::kBlkErr2};
+    if (keep) {
+      knobs.min_abandoned_writes = 1;
+      knobs.end_states = {TimeoutModel::kToErr1, TimeoutModel::kToErr2, TimeoutModel::kBlocked,
+                          TimeoutModel::kBlkErr1, TimeoutModel::kBlkErr2};
+    } else {
+      knobs.min_retry_ok = 10;
+      knobs.end_states = {TimeoutModel::kToErr1, TimeoutModel::kToErr2, TimeoutModel::kBlkErr1,
+                          TimeoutModel::kBlkErr2};
+    }
   } else {
     return false;
   }
