@@ -83,11 +83,10 @@ What runs where:
 | `make gls` | outside CI | the flow's synthesized netlist of `zdma_top`: reset from X in Icarus with every control output known, and the default-configuration top-level tests in Verilator; needs `FLOW_HOME` and `PDK_ROOT` |
 | `make pnr` | outside CI | the stock OpenROAD flow takes each block to a routed layout; needs `FLOW_HOME` and `PDK_ROOT`; hours |
 
-`.ci/run` on a clean clone with an empty HOME took 17 minutes on 8 cores for the six CI
-targets (formal-ci 9 minutes, mutants under 2), and 28 minutes on the same 8 cores while a layout
-run used two of them (568 tests passed, every formal-ci target PASS, 30 mutants killed). The whole formal set takes longer than CI's half
-hour; `make formal` runs it, and the results
-pages say what each run gave.
+`.ci/run` on a clean clone with an empty HOME took 25 minutes on 8 cores for the six CI targets
+(683 tests passed, coverage PASS, every formal-ci target PASS in 13 minutes, 30 mutants killed in
+139 s). The whole formal set takes longer than CI's half hour; `make formal` runs it, and the
+results pages say what each run gave.
 
 ## Scatter-gather fetcher (zdma_sg)
 
